@@ -1,0 +1,59 @@
+// Holdover memory invariants and latency bounds
+module dnd_holdover_chk #(
+    parameter int WIDE_W         = 96,
+    parameter int DIV_W          = 80,
+    parameter int DIVISOR_W      = 24,
+    parameter int FILL_W         = 6,
+    parameter int FREEZE_LATENCY = 1000
+) (
+    input logic                 clk,
+    input logic                 rst,
+    input logic                 clear,
+    input logic                 freeze,
+    input logic                 upd_tick,
+    input logic                 frozen,
+    input logic                 tick_pending,
+    input logic                 block_valid,
+    input logic                 block_pending,
+    input logic                 div_start,
+    input logic [   WIDE_W-1:0] dividend,
+    input logic [DIVISOR_W-1:0] divisor,
+    input logic                 est_valid,
+    input logic [   FILL_W-1:0] fill
+);
+
+  localparam int RING_DEPTH = 32;
+
+  a_fill_range :
+  assert property (@(posedge clk) disable iff (rst) fill <= FILL_W'(RING_DEPTH));
+
+  a_fill_frozen :
+  assert property (@(posedge clk) disable iff (rst) frozen && !clear |=> $stable(fill));
+
+  a_estimate_frozen :
+  assert property (@(posedge clk) disable iff (rst) est_valid |-> frozen);
+
+  // Work must not pile up
+  a_block_overrun :
+  assert property (@(posedge clk) disable iff (rst) block_valid |-> !block_pending);
+
+  a_tick_overrun :
+  assert property (@(posedge clk) disable iff (rst) upd_tick && frozen |-> !tick_pending);
+
+  // Divider operands in range
+  a_dividend_width :
+  assert property (@(posedge clk) disable iff (rst) div_start |-> dividend[WIDE_W-1:DIV_W] == '0);
+
+  a_divisor_nonzero :
+  assert property (@(posedge clk) disable iff (rst) div_start |-> divisor != '0);
+
+  // Latency of the estimates
+  a_freeze_estimate :
+  assert property (@(posedge clk) disable iff (rst || clear)
+    freeze && !frozen |-> ##[1:FREEZE_LATENCY] est_valid);
+
+  a_tick_estimate :
+  assert property (@(posedge clk) disable iff (rst || clear)
+    upd_tick && frozen |-> ##[1:FREEZE_LATENCY] est_valid);
+
+endmodule
