@@ -1,0 +1,21 @@
+# Tool commands for the Makefile. Every command line of the team's simulator and
+# synthesis tools is kept here, so a change of tools touches this folder alone.
+
+# Simulator: compiles and runs in one call, exits 1 on $error or a failed assertion
+SIM_CMD := poppy sim
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
+SIM_PARAM := -G{name}={value}
+
+# Synthesis lint for make elab: refuses latches, combinational loops, undriven and
+# multiply driven nets under the hand-written-RTL rule set
+ELAB_CMD = gatesyn lint --top dnd_top --rules chip --no-latches --portable
+ELAB_PARAM = -G
+
+# A line of this form in a simulator log means the sources did not build
+SIM_BUILD_ERROR_RE := ^[^ :]+:[0-9]+: error:
+
+.PHONY: tools-check
+tools-check:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
