@@ -109,16 +109,16 @@ Each gain K is then written as the largest shift s (at most 63) for which
 mant = round(K·2^s) stays below 65,536. Kp and Ki share the unit (LSB per raw unit of u),
 because the integrator carries 32 extra fraction bits.
 
-For 32,768 updates/s, b = 1/256 and ζ = 0.707 (the acceptance setting): G = 1.0914·10^-3,
+For 32,768 updates/s, b = 1/256 and ζ = 1/√2 (the acceptance setting): G = 1.0914·10^-3,
 k = 2.058, ω_n = 1.1925·10^-2, Kp = 15.452 and Ki = 0.13030. This gives Kp.mant = 63,292
 with Kp.shift = 12, and Ki.mant = 34,157 with Ki.shift = 18.
 
-For 1 update/s, b = 1/65,536 and ζ = 0.707: G = 35.763, ω_n = 4.6582·10^-5,
+For 1 update/s, b = 1/65,536 and ζ = 1/√2: G = 35.763, ω_n = 4.6582·10^-5,
 Kp = 1.8421·10^-6 and Ki = 6.0674·10^-11. This gives Kp.mant = 63,292 with Kp.shift = 35,
 and Ki.mant = 34,157 with Ki.shift = 49. An error of 4 raw units (61 fs) already moves I
 by one 2^-32 LSB, so this loop still integrates.
 
 Note that the mantissas depend only on b and ζ, because G scales with 1/R. We recommend
-acquisition at b = 1/64 with ζ = 1.0 and tracking at b = 1/256 with ζ = 0.707, or
+acquisition at b = 1/64 with ζ = 1.0 and tracking at b = 1/256 with ζ = 1/√2, or
 narrower for tracking where the master's wander allows. At 32,768 updates/s the
 acquisition set is Kp.mant = 37,106, Kp.shift = 9, Ki.mant = 46,960, Ki.shift = 15.

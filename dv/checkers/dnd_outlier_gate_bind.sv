@@ -1,0 +1,12 @@
+// Outlier gate checker
+bind dnd_outlier_gate dnd_outlier_gate_chk u_outlier_gate_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .req_valid     (gate.req_valid),
+    .req_op        (gate.req_op),
+    .resp_valid    (gate.resp_valid),
+    .resp_accept   (gate.resp_accept),
+    .resp_live     (gate.resp_live),
+    .resp_real_step(gate.resp_real_step),
+    .run_rec       (run_rec)
+);

@@ -1,0 +1,60 @@
+// Outlier gate protocol and record invariants
+module dnd_outlier_gate_chk (
+    input logic clk,
+    input logic rst,
+    input logic req_valid,
+    input dnd_pkg::gate_op_e req_op,
+    input logic resp_valid,
+    input logic resp_accept,
+    input logic resp_live,
+    input logic resp_real_step,
+    input logic [3:0] run_rec[dnd_pkg::NUM_PORTS]
+);
+  import dnd_pkg::*;
+
+  localparam int SAMPLE_LATENCY = 11;
+  localparam int ADJUST_LATENCY = 14;
+  localparam logic [3:0] RUN_MAX = 4'd14;
+
+  logic outstanding;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      outstanding <= 1'b0;
+    end else if (req_valid) begin
+      outstanding <= 1'b1;
+    end else if (resp_valid) begin
+      outstanding <= 1'b0;
+    end
+  end
+
+  a_op_known :
+  assert property (@(posedge clk) disable iff (rst) req_valid |-> req_op inside {GATE_SAMPLE, GATE_RESTART, GATE_ADJUST});
+
+  a_one_outstanding :
+  assert property (@(posedge clk) disable iff (rst) req_valid |-> !outstanding);
+
+  a_restart_latency :
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid && req_op == GATE_RESTART |=> resp_valid && !resp_accept && !resp_live);
+
+  a_sample_latency :
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid && req_op == GATE_SAMPLE |-> ##SAMPLE_LATENCY resp_valid);
+
+  a_adjust_latency :
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid && req_op == GATE_ADJUST |-> ##ADJUST_LATENCY resp_valid);
+
+  a_accept_is_live :
+  assert property (@(posedge clk) disable iff (rst) resp_accept |-> resp_live);
+
+  a_real_step_rejected :
+  assert property (@(posedge clk) disable iff (rst) resp_real_step |-> resp_live && !resp_accept);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    a_run_bounded :
+    assert property (@(posedge clk) disable iff (rst) run_rec[port] <= RUN_MAX);
+  end
+
+endmodule

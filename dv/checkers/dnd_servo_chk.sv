@@ -1,0 +1,133 @@
+// Servo handshakes, one request at a time on each unit, and mode invariants
+module dnd_servo_chk (
+    input logic clk,
+    input logic rst,
+    input logic freq_valid,
+    input logic freq_ready,
+    input logic [dnd_pkg::FREQ_W-1:0] freq,
+    input logic step_valid,
+    input logic step_ready,
+    input dnd_pkg::step_t step,
+    input logic queue_valid,
+    input logic queue_ready,
+    input logic idle,
+    input logic pd_req,
+    input logic pd_resp,
+    input logic gate_req,
+    input logic gate_resp,
+    input logic loop_req,
+    input logic loop_resp,
+    input logic commit,
+    input logic deselect,
+    input logic prop_valid,
+    input dnd_pkg::loop_mode_e mode,
+    input logic src_valid,
+    input logic record,
+    input logic sample_valid,
+    input logic freeze,
+    input logic clear
+);
+  import dnd_pkg::*;
+
+  localparam int SERVICE_LIMIT = 64;
+
+  logic pd_busy;
+  logic gate_busy;
+  logic loop_busy;
+  logic in_message;
+  int   message_cycles;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pd_busy <= 1'b0;
+      gate_busy <= 1'b0;
+      loop_busy <= 1'b0;
+      in_message <= 1'b0;
+      message_cycles <= 0;
+    end else begin
+      pd_busy   <= pd_req || (pd_busy && !pd_resp);
+      gate_busy <= gate_req || (gate_busy && !gate_resp);
+      loop_busy <= loop_req || (loop_busy && !loop_resp);
+      if (queue_valid && queue_ready) begin
+        in_message <= 1'b1;
+        message_cycles <= 1;
+      end else if (in_message) begin
+        if (idle) begin
+          in_message <= 1'b0;
+        end
+        if (!(freq_valid && !freq_ready)) begin
+          message_cycles <= message_cycles + 1;
+        end
+      end
+    end
+  end
+
+  // Counter handshakes hold their data
+  a_freq_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      freq_valid && !freq_ready |=> freq_valid && $stable(
+      freq
+  ));
+
+  a_step_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      step_valid && !step_ready |=> step_valid && $stable(
+      step
+  ));
+
+  a_step_normalized :
+  assert property (@(posedge clk) disable iff (rst) step_valid |-> step.ns < NS_PER_SEC);
+
+  // One outstanding request per unit
+  a_pd_single :
+  assert property (@(posedge clk) disable iff (rst) pd_req |-> !pd_busy);
+
+  a_gate_single :
+  assert property (@(posedge clk) disable iff (rst) gate_req |-> !gate_busy);
+
+  a_loop_single :
+  assert property (@(posedge clk) disable iff (rst) loop_req |-> !loop_busy);
+
+  // Nothing taken from the queue while a unit or the counter is busy
+  a_take_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      queue_ready |-> !pd_busy && !gate_busy && !loop_busy && !freq_valid && !step_valid);
+
+  // A time message goes to the detector in the cycle after its queue transfer, so each
+  // request has exactly one transfer of its own and no message is processed twice.
+  a_pd_after_transfer :
+  assert property (@(posedge clk) disable iff (rst) pd_req |-> $past(queue_valid && queue_ready));
+
+  // Message budget. message_cycles is the distance from the queue transfer, less the cycles
+  // in which a word waited on freq_ready, so in the cycle the servo is back at the boundary
+  // it is the message's service time.
+  a_message_budget :
+  assert property (@(posedge clk) disable iff (rst) in_message |-> message_cycles <= SERVICE_LIMIT);
+
+  // Selector commands
+  a_commit_proposed :
+  assert property (@(posedge clk) disable iff (rst) commit |-> prop_valid);
+
+  a_commit_or_deselect :
+  assert property (@(posedge clk) disable iff (rst) !(commit && deselect));
+
+  // Mode invariants
+  a_source_in_loop_modes :
+  assert property (@(posedge clk) disable iff (rst)
+      src_valid |-> mode == MODE_ACQUIRE || mode == MODE_TRACK);
+
+  a_record_in_track :
+  assert property (@(posedge clk) disable iff (rst) record == (mode == MODE_TRACK));
+
+  a_sample_in_track :
+  assert property (@(posedge clk) disable iff (rst) sample_valid |-> record);
+
+  a_freeze_on_holdover :
+  assert property (@(posedge clk) disable iff (rst) freeze |-> mode == MODE_HOLDOVER && $past(
+      mode
+  ) != MODE_HOLDOVER);
+
+  a_clear_not_in_track :
+  assert property (@(posedge clk) disable iff (rst) clear |-> mode != MODE_TRACK);
+
+endmodule

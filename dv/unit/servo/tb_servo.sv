@@ -1,0 +1,1149 @@
+// Directed testbench of the servo with its phase detector and outlier gate
+module tb_servo;
+  import dnd_pkg::*;
+
+  localparam longint SEC_RAW = 64'd65_536_000_000_000;
+  localparam longint SPAN_RAW = 16 * SEC_RAW;
+  localparam longint HALF_RAW = 8 * SEC_RAW;
+  localparam longint NS_RAW = 65_536;
+  localparam int UPDATE_LATENCY = 13;
+  localparam int SWITCH_LATENCY = 11;
+  localparam int SWITCH_STALE_LATENCY = 14;
+  localparam int LOAD_LATENCY = 5;
+  localparam int BUS_DELAY = 6;
+  localparam int WATCHDOG = 400_000;
+  localparam longint BASE_SEC = 64'd1_700_000_000;
+  localparam longint MSG_NS = 976_562;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  dnd_time_bus_if bus ();
+  dnd_tick_if ticks ();
+  dnd_queue_if queue ();
+  dnd_counter_ctl_if ctl ();
+  dnd_pd_if pd ();
+  dnd_gate_if gate ();
+  dnd_loop_if loop ();
+  dnd_hold_if hold ();
+  dnd_sel_if sel ();
+  dnd_csr_if csr ();
+
+  dnd_servo u_servo (
+      .clk  (clk),
+      .rst  (rst),
+      .bus  (bus.user),
+      .ticks(ticks.user),
+      .queue(queue.dst),
+      .ctl  (ctl.servo),
+      .pd   (pd.servo),
+      .gate (gate.servo),
+      .loop (loop.servo),
+      .hold (hold.servo),
+      .sel  (sel.servo),
+      .csr  (csr.servo)
+  );
+
+  dnd_phase_detector u_phase_detector (
+      .clk(clk),
+      .rst(rst),
+      .pd (pd.detector)
+  );
+
+  dnd_outlier_gate u_outlier_gate (
+      .clk (clk),
+      .rst (rst),
+      .gate(gate.gate),
+      .csr (csr.gate)
+  );
+
+  // Checks
+  int checks = 0;
+  int failures = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $error("check failed: %s", what);
+    end
+  endtask
+
+  // Offset arithmetic of the testbench, on 64-bit integers in units of 2^-16 ns
+  function automatic longint floor_div(input longint a, input longint b);
+    longint q;
+    q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic longint floor_mod(input longint a, input longint b);
+    return a - floor_div(a, b) * b;
+  endfunction
+
+  function automatic longint wrap(input longint x);
+    return floor_mod(x + HALF_RAW, SPAN_RAW) - HALF_RAW;
+  endfunction
+
+  function automatic longint sat_u(input longint x);
+    longint lim;
+    lim = longint'(1) <<< 47;
+    if (x >= lim) return lim - 1;
+    if (x < -lim) return -lim;
+    return x;
+  endfunction
+
+  // Expected normalized step of an offset
+  function automatic step_t normalize(input longint x);
+    step_t  s;
+    longint sec;
+    longint rest;
+    sec = floor_div(x, SEC_RAW);
+    rest = x - sec * SEC_RAW;
+    s.sec = SEC_W'(sec);
+    s.ns = NS_W'(rest / NS_RAW);
+    s.frac = {16'(rest % NS_RAW), 24'd0};
+    return s;
+  endfunction
+
+  // Counter responder: takes words and steps, announces each step on the bus. A test stalls
+  // either handshake with hold_freq or hold_step, as a launch lock does.
+  longint step_total = 0;
+  int steps_taken = 0;
+  step_t last_step;
+  int freq_taken = 0;
+  logic [FREQ_W-1:0] last_freq;
+  logic [FREQ_W-1:0] freq_words[$];
+  int announce_count = -1;
+  logic hold_freq = 1'b0;
+  logic hold_step = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      freq_words.delete();
+      bus.epoch <= '0;
+      bus.step_valid <= 1'b0;
+      ctl.freq_ready <= 1'b0;
+      ctl.step_ready <= 1'b0;
+      announce_count <= -1;
+    end else begin
+      bus.step_valid <= 1'b0;
+      ctl.freq_ready <= !hold_freq && ($urandom_range(0, 3) != 0);
+      ctl.step_ready <= !hold_step && ($urandom_range(0, 1) != 0);
+      if (ctl.freq_valid && ctl.freq_ready) begin
+        freq_taken <= freq_taken + 1;
+        last_freq  <= ctl.freq;
+        freq_words.push_back(ctl.freq);
+      end
+      if (ctl.step_valid && ctl.step_ready) begin
+        steps_taken <= steps_taken + 1;
+        last_step <= ctl.step;
+        step_total <= step_total + longint'(ctl.step.sec) * SEC_RAW +
+            longint'(ctl.step.ns) * NS_RAW + longint'(ctl.step.frac[39:24]);
+        announce_count <= BUS_DELAY;
+        ctl.step_ready <= 1'b0;
+      end
+      if (announce_count > 0) begin
+        announce_count <= announce_count - 1;
+      end else if (announce_count == 0) begin
+        announce_count <= -1;
+        bus.step_valid <= 1'b1;
+        bus.step <= last_step;
+        bus.epoch <= bus.epoch + 1'b1;
+      end
+    end
+  end
+
+  assign bus.valid = !rst;
+  assign bus.now = '0;
+  assign bus.cycle = '0;
+  assign bus.freq = FREQ_NOM;
+  assign ticks.pps = 1'b0;
+  assign ticks.tick = 1'b0;
+  assign ticks.grid = 1'b0;
+  assign ticks.upd_tick = 1'b0;
+
+  // Loop filter responder: a plain integrator with the filter's own latencies, counted from
+  // the req_valid cycle to the resp_valid cycle. A switch takes the longer latency when Kp of
+  // the current set differs from the Kp of the kept P and the last input is not zero. The
+  // word carries a response serial number in its low bits, so that the bench can tell the
+  // responses apart at the counter.
+  longint integ = 0;
+  int loop_pending = -1;
+  int loop_age = 0;
+  int loop_req_latency = 0;
+  logic loop_track = 1'b0;
+  gain_t loop_kept_kp = '0;
+  longint loop_u_last = 0;
+  int short_switches = 0;
+  int stale_switches = 0;
+  logic kp_bump = 1'b0;
+
+  function automatic gain_t kp_of(input logic track);
+    return track ? csr.loop_cfg.kp_trk : csr.loop_cfg.kp_acq;
+  endfunction
+
+  function automatic int loop_latency(input loop_op_e op, input logic stale);
+    unique case (op)
+      LOOP_UPDATE: return UPDATE_LATENCY;
+      LOOP_SWITCH: return stale ? SWITCH_STALE_LATENCY : SWITCH_LATENCY;
+      default: return LOAD_LATENCY;
+    endcase
+  endfunction
+  int resp_serial = 0;
+  logic [FREQ_W-1:0] resp_words[$];
+  loop_op_e loop_ops[$];
+  logic loop_tracks[$];
+  longint loop_values[$];
+
+  always_ff @(posedge clk) begin
+    loop.resp_valid <= 1'b0;
+    loop_age <= loop_age + 1;
+    if (rst) begin
+      loop_pending <= -1;
+      integ <= 0;
+      loop_track <= 1'b0;
+      loop_u_last <= 0;
+      resp_words.delete();
+    end else begin
+      if (loop.req_valid) begin
+        logic stale;
+        stale = loop.req_op == LOOP_SWITCH && kp_of(loop_track) != loop_kept_kp && loop_u_last != 0;
+        loop_age <= 1;
+        loop_req_latency <= loop_latency(loop.req_op, stale);
+        if (loop.req_op == LOOP_SWITCH && stale) stale_switches <= stale_switches + 1;
+        if (loop.req_op == LOOP_SWITCH && !stale) short_switches <= short_switches + 1;
+        if (loop.req_op != LOOP_LOAD) begin
+          loop_track   <= loop.req_track;
+          loop_kept_kp <= kp_of(loop.req_track);
+        end
+        if (loop.req_op == LOOP_UPDATE) loop_u_last <= longint'(loop.req_u);
+        if (loop.req_op == LOOP_LOAD) loop_u_last <= 0;
+        loop_ops.push_back(loop.req_op);
+        loop_tracks.push_back(loop.req_track);
+        loop_values.push_back(
+            loop.req_op == LOOP_LOAD ? longint'(loop.req_load) : longint'(loop.req_u));
+        if (loop.req_op == LOOP_UPDATE) integ <= integ + longint'(loop.req_u);
+        if (loop.req_op == LOOP_LOAD) integ <= loop.req_load;
+        loop_pending <= loop_latency(loop.req_op, stale) - 2;
+      end else if (loop_pending > 0) begin
+        loop_pending <= loop_pending - 1;
+      end else if (loop_pending == 0) begin
+        loop_pending <= -1;
+        loop.resp_valid <= 1'b1;
+        loop.resp_integ <= integ;
+        loop.resp_freq <= FREQ_W'(longint'(FREQ_NOM) + (integ >>> 32) + resp_serial);
+        resp_words.push_back(FREQ_W'(longint'(FREQ_NOM) + (integ >>> 32) + resp_serial));
+        resp_serial <= resp_serial + 1;
+        loop.resp_clamp_hi <= 1'b0;
+        loop.resp_clamp_lo <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && loop.resp_valid) begin
+      check(loop_age == loop_req_latency, "loop responder latency");
+    end
+  end
+
+  // Software changes Kp of the set in use while an update runs, so the next switch is long
+  always @(posedge clk) begin
+    if (kp_bump && loop.req_valid && loop.req_op == LOOP_UPDATE) begin
+      if (loop.req_track) csr.loop_cfg.kp_trk.mant <= csr.loop_cfg.kp_trk.mant + 1'b1;
+      else csr.loop_cfg.kp_acq.mant <= csr.loop_cfg.kp_acq.mant + 1'b1;
+    end
+  end
+
+  // Holdover responder
+  int freeze_count = 0;
+  int clear_count = 0;
+  int sample_count = 0;
+  logic [5:0] fill_level = '0;
+  assign hold.fill = fill_level;
+
+  always @(posedge clk) begin
+    if (hold.freeze) freeze_count <= freeze_count + 1;
+    if (hold.clear) clear_count <= clear_count + 1;
+    if (hold.sample_valid) begin
+      sample_count <= sample_count + 1;
+      check(hold.record, "holdover sample only in TRACK");
+      check(hold.sample == integ, "holdover sample carries the integrator");
+    end
+  end
+
+  // Selector responder
+  int   commit_count = 0;
+  int   deselect_count = 0;
+  int   upd_count = 0;
+  logic last_upd_live;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sel.sel_valid  <= 1'b0;
+      sel.sel_port   <= '0;
+      sel.prop_valid <= 1'b0;
+      sel.prop_port  <= '0;
+    end else begin
+      if (sel.commit) begin
+        commit_count <= commit_count + 1;
+        sel.sel_valid <= 1'b1;
+        sel.sel_port <= sel.prop_port;
+        sel.prop_valid <= 1'b0;
+        sel.state[sel.prop_port] <= PORT_SELECTED;
+      end
+      if (sel.deselect) begin
+        deselect_count <= deselect_count + 1;
+        sel.sel_valid  <= 1'b0;
+      end
+      if (sel.upd_valid) begin
+        upd_count <= upd_count + 1;
+        last_upd_live <= sel.upd_live;
+      end
+    end
+  end
+
+  // Gate request log
+  gate_op_e gate_ops[$];
+  logic [PORT_W-1:0] gate_ports[$];
+  longint gate_values[$];
+
+  always_ff @(posedge clk) begin
+    if (gate.req_valid) begin
+      gate_ops.push_back(gate.req_op);
+      gate_ports.push_back(gate.req_port);
+      gate_values.push_back(longint'(gate.req_value));
+    end
+  end
+
+  // Phase detector results
+  int pd_count = 0;
+  longint pd_e;
+  longint pd_u;
+
+  always_ff @(posedge clk) begin
+    if (pd.resp_valid) begin
+      pd_count <= pd_count + 1;
+      pd_e <= longint'(pd.resp_e);
+      pd_u <= longint'(pd.resp_u);
+    end
+  end
+
+  // Event counts
+  int ev_epoch_drop = 0;
+  int ev_outlier = 0;
+  int ev_real_step = 0;
+  int ev_step = 0;
+  int ev_seconds_step = 0;
+  int ev_select = 0;
+  int ev_holdover = 0;
+  int ev_lock_gained = 0;
+  int ev_lock_lost = 0;
+
+  always_ff @(posedge clk) begin
+    if (csr.servo_events.epoch_drop) ev_epoch_drop <= ev_epoch_drop + 1;
+    if (csr.servo_events.outlier) ev_outlier <= ev_outlier + 1;
+    if (csr.servo_events.real_step) ev_real_step <= ev_real_step + 1;
+    if (csr.servo_events.step) ev_step <= ev_step + 1;
+    if (csr.servo_events.seconds_step) ev_seconds_step <= ev_seconds_step + 1;
+    if (csr.servo_events.select_change) ev_select <= ev_select + 1;
+    if (csr.servo_events.holdover_entry) ev_holdover <= ev_holdover + 1;
+    if (csr.servo_events.lock_gained) ev_lock_gained <= ev_lock_gained + 1;
+    if (csr.servo_events.lock_lost) ev_lock_lost <= ev_lock_lost + 1;
+  end
+
+  // Watchdog
+  int cycles = 0;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycles);
+  end
+
+  // Queue transfers and what they lead to. No message reaches the phase detector or the
+  // gate unless it was taken from the queue.
+  int xfer_count = 0;
+  int xfer_cycle = 0;
+  int pd_req_count = 0;
+  int sample_req_count = 0;
+  int commit_cycle = 0;
+  int freeze_cycle = 0;
+  loop_mode_e xfer_mode;
+  logic [PORT_W-1:0] xfer_src_port;
+
+  always @(posedge clk) begin
+    if (queue.valid && queue.ready) begin
+      xfer_count <= xfer_count + 1;
+      xfer_cycle <= cycles;
+      xfer_mode <= csr.mode;
+      xfer_src_port <= csr.src_port;
+    end
+    if (pd.req_valid) begin
+      pd_req_count <= pd_req_count + 1;
+      check(pd_req_count < xfer_count, "phase detector request without a queue transfer");
+    end
+    if (gate.req_valid && gate.req_op == GATE_SAMPLE) begin
+      sample_req_count <= sample_req_count + 1;
+      check(sample_req_count < xfer_count, "gate sample without a queue transfer");
+    end
+    if (sel.commit) commit_cycle <= cycles;
+    if (hold.freeze) freeze_cycle <= cycles;
+  end
+
+  // Master model: each port's master is ahead of our time by master_ahead[p]
+  longint master_ahead[NUM_PORTS];
+  longint master_sec = BASE_SEC;
+  longint master_ns = 0;
+  logic [DIST_W-1:0] delay[NUM_PORTS];
+  longint expected_pbo_sec = 0;
+  logic [QUAL_W-1:0] msg_quality = 4'd2;
+  longint expected_pbo_sub = 0;
+
+  function automatic longint expected_pbo16();
+    return wrap(floor_mod(expected_pbo_sec, 16) * SEC_RAW + expected_pbo_sub);
+  endfunction
+
+  function automatic longint expected_e(input int port);
+    return wrap(master_ahead[port] - step_total);
+  endfunction
+
+  // Adds an offset to the expected full PBO
+  task automatic pbo_add(input longint x);
+    longint sub;
+    sub = expected_pbo_sub + x;
+    expected_pbo_sec += floor_div(sub, SEC_RAW);
+    expected_pbo_sub = floor_mod(sub, SEC_RAW);
+  endtask
+
+  function automatic stamp_t arrival(input int port);
+    longint sub;
+    longint sec;
+    stamp_t s;
+    sub = master_ns * NS_RAW + longint'(delay[port]) - (master_ahead[port] - step_total);
+    sec = master_sec + floor_div(sub, SEC_RAW);
+    sub = floor_mod(sub, SEC_RAW);
+    s.sec = SEC_W'(sec);
+    s.ns = NS_W'(sub / NS_RAW);
+    s.frac = 16'(sub % NS_RAW);
+    return s;
+  endfunction
+
+  task automatic advance_master();
+    master_ns += MSG_NS;
+    if (master_ns >= 1_000_000_000) begin
+      master_ns -= 1_000_000_000;
+      master_sec += 1;
+    end
+  endtask
+
+  task automatic push(input int port, input logic [PAYLOAD_W-1:0] payload, input stamp_t stamp,
+                      input logic [EPOCH_W-1:0] epoch);
+    @(posedge clk);
+    queue.valid <= 1'b1;
+    queue.data.port <= PORT_W'(port);
+    queue.data.msg.payload <= payload;
+    queue.data.msg.stamp <= stamp;
+    queue.data.msg.epoch <= epoch;
+    do @(posedge clk); while (!queue.ready);
+    queue.valid <= 1'b0;
+    repeat (120) @(posedge clk);
+  endtask
+
+  // Sends one time message and checks e against the formula of the interface
+  task automatic send_time(input int port, input logic bad_epoch = 1'b0);
+    time_msg_t m;
+    stamp_t a;
+    longint e_formula;
+    int pd_before;
+    m = '0;
+    m.msg_type = MSG_TIME;
+    m.ns = NS_W'(master_ns);
+    m.sec_low = 4'(master_sec % 16);
+    m.quality = msg_quality;
+    m.identity = 4'(port);
+    a = arrival(port);
+    e_formula = wrap((longint'(m.sec_low) * 1_000_000_000 + longint'(m.ns)) * NS_RAW +
+                     longint'(delay[port]) - (longint'(a.sec % 16) * SEC_RAW +
+                                              longint'(a.ns) * NS_RAW + longint'(a.frac)));
+    pd_before = pd_count;
+    push(port, PAYLOAD_W'(m), a, bad_epoch ? bus.epoch + 1'b1 : bus.epoch);
+    if (!bad_epoch && sel.state[port] != PORT_DISABLED) begin
+      check(pd_count == pd_before + 1, "time message reaches the phase detector");
+      check(pd_e == e_formula, $sformatf("e %0d, formula %0d", pd_e, e_formula));
+    end
+    advance_master();
+  endtask
+
+  task automatic send_seconds(input int port, input longint carried);
+    seconds_msg_t m;
+    m = '0;
+    m.msg_type = MSG_SECONDS;
+    m.sec = SEC_W'(carried);
+    m.identity = 4'(port);
+    push(port, PAYLOAD_W'(m), arrival(port), bus.epoch);
+  endtask
+
+  // k of the seconds check, from the estimate of the master launch time
+  function automatic longint expected_k(input int port, input longint carried);
+    stamp_t a;
+    longint sub;
+    longint sec;
+    a = arrival(port);
+    sub = longint'(a.ns) * NS_RAW + longint'(a.frac) - longint'(delay[port]) + expected_pbo_sub +
+        wrap(expected_e(port) - expected_pbo16());
+    sec = longint'(a.sec) + expected_pbo_sec + floor_div(sub, SEC_RAW);
+    return floor_div(carried - sec + 8, 16);
+  endfunction
+
+  task automatic propose(input int port);
+    @(posedge clk);
+    sel.prop_valid <= 1'b1;
+    sel.prop_port  <= PORT_W'(port);
+    repeat (200) @(posedge clk);
+  endtask
+
+  task automatic fail_source();
+    @(posedge clk);
+    sel.sel_valid <= 1'b0;
+    sel.state[sel.sel_port] <= PORT_FAILED;
+  endtask
+
+  // Fails the current source in the cycle a time message from it appears at the queue, with
+  // or without a standby proposal one cycle later, and checks that the message is taken once,
+  // processed once and only after the boundary action.
+  task automatic fail_with_waiting(input int port, input int standby);
+    time_msg_t m;
+    int xfers;
+    int pds;
+    int samples;
+    int upds;
+    int commits;
+    int freezes;
+    int holdovers;
+    m = '0;
+    m.msg_type = MSG_TIME;
+    m.ns = NS_W'(master_ns);
+    m.sec_low = 4'(master_sec % 16);
+    m.quality = msg_quality;
+    m.identity = 4'(port);
+    xfers = xfer_count;
+    pds = pd_req_count;
+    samples = sample_req_count;
+    upds = upd_count;
+    commits = commit_count;
+    freezes = freeze_count;
+    holdovers = ev_holdover;
+    check(csr.src_valid && csr.src_port == port, "source selected");
+    @(posedge clk);
+    queue.valid <= 1'b1;
+    queue.data.port <= PORT_W'(port);
+    queue.data.msg.payload <= PAYLOAD_W'(m);
+    queue.data.msg.stamp <= arrival(port);
+    queue.data.msg.epoch <= bus.epoch;
+    sel.sel_valid <= 1'b0;
+    sel.state[port] <= PORT_FAILED;
+    @(posedge clk);
+    if (standby >= 0) begin
+      sel.prop_valid <= 1'b1;
+      sel.prop_port  <= PORT_W'(standby);
+    end
+    while (!queue.ready) @(posedge clk);
+    queue.valid <= 1'b0;
+    advance_master();
+    repeat (150) @(posedge clk);
+    check(xfer_count == xfers + 1, "one queue transfer");
+    check(pd_req_count == pds + 1 && pd_count > 0, "one phase detector request");
+    check(sample_req_count == samples + 1, "one gate SAMPLE per transfer");
+    check(upd_count == upds + 1, "one selector update per transfer");
+    if (standby >= 0) begin
+      check(commit_count == commits + 1 && freeze_count == freezes && ev_holdover == holdovers,
+            "standby committed once, no HOLDOVER");
+      check(csr.src_valid && csr.src_port == standby, "standby is the source");
+      check(commit_cycle < xfer_cycle && xfer_src_port == standby,
+            "switchover before the waiting message");
+    end else begin
+      check(freeze_count == freezes + 1 && ev_holdover == holdovers + 1 && commit_count == commits,
+            "HOLDOVER entered once, no commit");
+      check(csr.mode == MODE_HOLDOVER && !csr.src_valid, "HOLDOVER with no source");
+      check(freeze_cycle <= xfer_cycle && xfer_mode == MODE_HOLDOVER,
+            "HOLDOVER entry before the waiting message");
+    end
+  endtask
+
+  // Integrator load of a free-run word, (free - F_nom)·2^32 saturated to 64 bits
+  function automatic longint free_load(input logic [FREQ_W-1:0] free);
+    longint diff;
+    diff = longint'(free) - longint'(FREQ_NOM);
+    if (diff >= (longint'(1) <<< 31)) return 64'h7fff_ffff_ffff_ffff;
+    if (diff < -(longint'(1) <<< 31)) return 64'h8000_0000_0000_0000;
+    return diff <<< 32;
+  endfunction
+
+  // Quality of our own broadcasts, from the mode and the last source quality
+  function automatic logic [QUAL_W-1:0] expected_quality(input loop_mode_e mode, input int quality,
+                                                         input int fill);
+    int offset;
+    if (mode == MODE_FREE_RUN) return 4'd15;
+    if (mode == MODE_HOLDOVER && fill < 2) return 4'd14;
+    if (mode == MODE_ACQUIRE) offset = 3;
+    else if (mode == MODE_TRACK) offset = 1;
+    else if (fill >= 32) offset = 2;
+    else offset = 4;
+    return QUAL_W'((quality + offset > 14) ? 14 : quality + offset);
+  endfunction
+
+  // Waits for the last loop response to reach the counter
+  task automatic drain_words();
+    int waited;
+    waited = 0;
+    while ((loop_pending >= 0 || ctl.freq_valid || freq_words.size() != resp_words.size()) &&
+           waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic configure();
+    queue.valid = 1'b0;
+    csr.sw_cmd = '0;
+    csr.loop_cfg = '0;
+    csr.loop_cfg.servo_enable = 1'b1;
+    csr.loop_cfg.free_freq = FREQ_NOM + 42'd1000;
+    csr.loop_cfg.lock_thr = 32'd500 << 16;
+    csr.loop_cfg.lock_count = 16'd3;
+    csr.loop_cfg.unlock_thr = 32'd1000 << 16;
+    csr.loop_cfg.unlock_count = 16'd2;
+    csr.loop_cfg.step_thr = 32'd1000;
+    csr.gate_cfg.k = 8'd255;
+    csr.gate_cfg.warmup = 8'd4;
+    csr.gate_cfg.run_len = 4'd3;
+    csr.gate_cfg.floor = '1;
+    csr.gate_cfg.run_tol = 32'd50 << 16;
+    csr.gate_cfg.d_init = 32'd10 << 16;
+    hold.est_valid = 1'b0;
+    sel.window_clear = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      csr.port_cfg[port] = '0;
+      delay[port] = DIST_W'((port * 137 + 20) * 65536 + port * 911);
+      csr.port_cfg[port].path_delay = delay[port];
+      master_ahead[port] = 0;
+      sel.state[port] = PORT_STANDBY;
+    end
+  endtask
+
+  // First selection of port 0, 300 ns ahead, then lock
+  task automatic acquire_and_lock();
+    master_ahead[0] = 300 * NS_RAW;
+    repeat (3) send_time(0);
+    propose(0);
+    check(commit_count == 1 && csr.mode == MODE_ACQUIRE && csr.src_valid && csr.src_port == 0,
+          "first selection commits and enters ACQUIRE");
+    check(
+        loop_ops.size() > 0 && loop_ops[$] == LOOP_LOAD && loop_values[$] == (longint'(1000) <<< 32),
+        "first selection loads the free-run word");
+    check(steps_taken == 0, "no step below the threshold");
+    check(csr.pbo == '0, "PBO is zero after the first selection");
+    for (int n = 0; n < 3; n++) begin
+      send_time(0);
+      check(loop_ops[$-(n==2?1 : 0)] == LOOP_UPDATE, "accepted sample updates the loop");
+      check(pd_u == sat_u(wrap(expected_e(0) - expected_pbo16())), "u is e less PBO16");
+    end
+    check(csr.mode == MODE_TRACK && ev_lock_gained == 1, "lock count reached, TRACK");
+    check(loop_ops[$] == LOOP_SWITCH && loop_tracks[$] == 1'b1, "switch to the tracking gains");
+    check(hold.record, "holdover records in TRACK");
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    configure();
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    repeat (5) @(posedge clk);
+    check(csr.mode == MODE_FREE_RUN && !csr.src_valid, "FREE_RUN after reset");
+
+    if (test == "epoch_drop" || test == "all") begin
+      int pd_before;
+      pd_before = pd_count;
+      send_time(1, 1'b1);
+      check(ev_epoch_drop == 1 && pd_count == pd_before && upd_count == 0,
+            "old-epoch message dropped and counted");
+      sel.state[2] = PORT_DISABLED;
+      send_time(2);
+      check(pd_count == pd_before && upd_count == 0, "message from a DISABLED port dropped");
+      sel.state[2] = PORT_STANDBY;
+      send_time(2);
+      check(upd_count == 1 && last_upd_live, "selector told about a live sample");
+    end
+
+    if (test == "track" || test == "all") begin
+      kp_bump = 1'b1;
+      acquire_and_lock();
+      check(stale_switches == 1, "switch after a Kp change takes the long latency");
+      send_time(0);
+      check(loop_tracks[$] == 1'b1 && sample_count == 1, "tracking update is a holdover sample");
+      master_ahead[0] = 3000 * NS_RAW;
+      send_time(0);
+      send_time(0);
+      check(csr.mode == MODE_ACQUIRE && ev_lock_lost == 1 && clear_count == 1,
+            "unlock count reached, ACQUIRE, holdover cleared");
+      check(loop_ops[$] == LOOP_SWITCH && loop_tracks[$] == 1'b0,
+            "switch to the acquisition gains");
+      check(stale_switches == 2, "both switches after a Kp change are long");
+      kp_bump = 1'b0;
+    end
+
+    if (test == "first_step") begin
+      master_ahead[1] = 64'sd5_400_000_000 * NS_RAW + 12345;
+      repeat (2) send_time(1);
+      propose(1);
+      check(steps_taken == 1 && last_step == normalize(wrap(master_ahead[1])),
+            "first selection steps by m_B");
+      check(gate_ops[$] == GATE_ADJUST && gate_values[$] == wrap(master_ahead[1]),
+            "trackers adjusted by the step");
+      send_time(1, 1'b1);
+      check(ev_epoch_drop == 1, "message of the old epoch dropped");
+      send_time(1);
+      check(pd_e == 0, "e is zero after the step");
+      check(loop_ops[$] == LOOP_UPDATE && loop_values[$] == 0, "loop sees u = 0");
+    end
+
+    if (test == "holdover") begin
+      acquire_and_lock();
+      master_ahead[2] = 700 * NS_RAW;
+      repeat (2) send_time(2);
+      fail_source();
+      repeat (50) @(posedge clk);
+      check(csr.mode == MODE_HOLDOVER && !csr.src_valid && freeze_count == 1 && ev_holdover == 1,
+            "failure with no standby enters HOLDOVER");
+      @(posedge clk);
+      hold.est_valid <= 1'b1;
+      hold.est <= 64'sd123456789;
+      @(posedge clk);
+      hold.est_valid <= 1'b0;
+      repeat (60) @(posedge clk);
+      check(loop_ops[$] == LOOP_LOAD && loop_values[$] == 123456789, "estimate loaded in HOLDOVER");
+      propose(2);
+      pbo_add(wrap(expected_e(2) - expected_pbo16()));
+      check(csr.mode == MODE_ACQUIRE && clear_count == 1, "HOLDOVER to ACQUIRE clears the memory");
+      check(u_servo.pbo16 == 50'(expected_e(2)), "PBO16 equals m_B");
+      check(
+          longint'(csr.pbo.sec) == expected_pbo_sec &&
+            longint'(csr.pbo.ns) * NS_RAW + longint'(csr.pbo.frac) == expected_pbo_sub,
+          "full PBO after leaving HOLDOVER");
+      send_time(2);
+      check(loop_values[$] == 0, "u continuous after holdover");
+    end
+
+    if (test == "switchover") begin
+      acquire_and_lock();
+      master_ahead[3] = 1300 * NS_RAW;
+      repeat (2) send_time(3);
+      fail_source();
+      sel.prop_valid <= 1'b1;
+      sel.prop_port  <= 3'd3;
+      repeat (200) @(posedge clk);
+      pbo_add(wrap(expected_e(3) - expected_e(0)));
+      check(commit_count == 2 && csr.src_port == 3 && csr.mode == MODE_TRACK,
+            "failover commits the standby, mode kept");
+      check(
+          longint'(csr.pbo.sec) == expected_pbo_sec &&
+            longint'(csr.pbo.ns) * NS_RAW + longint'(csr.pbo.frac) == expected_pbo_sub,
+          "PBO += m_B - m_A");
+      repeat (3) send_time(3);
+      check(longint'(csr.pbo.ns) * NS_RAW + longint'(csr.pbo.frac) == expected_pbo_sub,
+            "build-out applied once");
+      check(loop_values[$] == 300 * NS_RAW, "u continuous across the switchover");
+      @(posedge clk);
+      csr.sw_cmd.pbo_clear <= 1'b1;
+      @(posedge clk);
+      csr.sw_cmd.pbo_clear <= 1'b0;
+      repeat (60) @(posedge clk);
+      expected_pbo_sec = 0;
+      expected_pbo_sub = 0;
+      check(csr.pbo == '0, "PBO cleared by command");
+      send_time(3);
+      check(pd_u == expected_e(3), "u = e after the clear");
+    end
+
+    if (test == "fail_pending") begin
+      acquire_and_lock();
+      master_ahead[3] = 1300 * NS_RAW;
+      repeat (2) send_time(3);
+      repeat (20) @(posedge clk);
+      fail_with_waiting(0, 3);
+      check(csr.mode == MODE_TRACK, "failover keeps the mode");
+      repeat (2) send_time(3);
+      repeat (20) @(posedge clk);
+      fail_with_waiting(3, -1);
+    end
+
+    if (test == "sw_step") begin
+      acquire_and_lock();
+      for (int n = 0; n < 2; n++) begin
+        step_t  s;
+        longint total;
+        s = '0;
+        s.sec = (n == 0) ? -48'sd37 : 48'sd37;
+        s.ns = (n == 0) ? 30'd250_000_000 : 30'd0;
+        total = longint'(s.sec) * SEC_RAW + longint'(s.ns) * NS_RAW;
+        @(posedge clk);
+        csr.sw_cmd.step_req <= 1'b1;
+        csr.sw_cmd.step <= s;
+        @(posedge clk);
+        csr.sw_cmd.step_req <= 1'b0;
+        @(posedge clk);
+        check(csr.sw_step_busy, "step busy after the request");
+        repeat (200) @(posedge clk);
+        check(!csr.sw_step_busy && steps_taken == n + 1 && last_step == s,
+              "software step passed to the counter exactly");
+        check(gate_ops[$] == GATE_ADJUST && gate_values[$] == wrap(total),
+              "trackers adjusted by the step modulo 16 s");
+        pbo_add(-total);
+        check(
+            longint'(csr.pbo.sec) == expected_pbo_sec &&
+              longint'(csr.pbo.ns) * NS_RAW + longint'(csr.pbo.frac) == expected_pbo_sub,
+            "full PBO reduced by the whole step");
+        send_time(0);
+        check(csr.mode == MODE_TRACK && loop_values[$] == 300 * NS_RAW,
+              "lock kept through the step");
+        repeat (2) send_seconds(0, master_sec);
+        check(steps_taken == n + 1, "seconds check does not undo the step");
+      end
+    end
+
+    if (test == "seconds") begin
+      acquire_and_lock();
+      check(expected_k(0, master_sec) == 0, "testbench estimate agrees with the master");
+      for (int offset = -3; offset <= 7; offset += 10) begin
+        check(expected_k(0, master_sec + offset) == 0, "testbench k near the boundary");
+        repeat (2) send_seconds(0, master_sec + offset);
+      end
+      send_seconds(0, master_sec + 16);
+      send_seconds(0, master_sec);
+      send_seconds(0, master_sec + 16);
+      check(steps_taken == 0, "single mismatches do not step");
+      check(expected_k(0, master_sec + 16) == 1, "testbench k of the mismatch");
+      send_seconds(0, master_sec + 16);
+      check(steps_taken == 1 && last_step.sec == 16 && last_step.ns == 0 && last_step.frac == 0,
+            "two agreeing mismatches step 16 s");
+      check(ev_seconds_step == 1 && gate_ops[$] != GATE_ADJUST, "seconds step adjusts nothing");
+      send_time(0);
+      check(loop_values[$] == wrap(300 * NS_RAW - 16 * SEC_RAW), "e unchanged modulo 16 s");
+    end
+
+    if (test == "real_step") begin
+      longint jump;
+      csr.gate_cfg.k = 8'd16;
+      csr.gate_cfg.floor = 32'd100 << 16;
+      acquire_and_lock();
+      repeat (6) send_time(0);
+      master_ahead[0] = 5300 * NS_RAW;
+      send_time(0);
+      send_time(0);
+      check(ev_outlier == 2 && steps_taken == 0, "first members of the run rejected");
+      jump = wrap(expected_e(0) - expected_pbo16());
+      send_time(0);
+      check(ev_real_step == 1 && steps_taken == 1 && last_step == normalize(jump),
+            "real step stepped by e_pbo");
+      check(csr.mode == MODE_ACQUIRE && ev_lock_lost == 1, "real step returns to ACQUIRE");
+      check(short_switches == 2 && stale_switches == 0, "switches without a Kp change are short");
+      repeat (100) @(posedge clk);
+      check(gate_ops[$] == GATE_ADJUST, "trackers adjusted after the real step");
+      send_time(0);
+      check(pd_e == 0, "e is zero after the real step");
+    end
+
+    if (test == "restart") begin
+      master_ahead[4] = 100 * NS_RAW;
+      @(posedge clk);
+      queue.valid <= 1'b1;
+      queue.data.port <= 3'd4;
+      queue.data.msg.payload <= '0;
+      queue.data.msg.stamp <= arrival(4);
+      queue.data.msg.epoch <= bus.epoch;
+      do @(posedge clk); while (!queue.ready);
+      queue.valid <= 1'b0;
+      repeat (3) @(posedge clk);
+      sel.window_clear <= 8'b0011_0000;
+      @(posedge clk);
+      sel.window_clear <= 8'b0010_0000;
+      @(posedge clk);
+      sel.window_clear <= '0;
+      repeat (150) @(posedge clk);
+      check(gate_ops.size() >= 3 && gate_ops[$] == GATE_RESTART && gate_ops[$-1] == GATE_RESTART,
+            "queued restarts issued after the message");
+      check(
+          (gate_ports[$] == 5 && gate_ports[$-1] == 4) || (gate_ports[$] == 5 && gate_ports[$-2] == 4),
+          "restart for each cleared port");
+    end
+
+    if (test == "unlock_far") begin
+      acquire_and_lock();
+      csr.loop_cfg.unlock_thr = '1;
+      csr.loop_cfg.unlock_count = 16'd1;
+      master_ahead[0] = (longint'(1) <<< 32) - 1;
+      send_time(0);
+      check(pd_u == (longint'(1) <<< 32) - 1 && csr.mode == MODE_TRACK,
+            "|u| equal to the unlock threshold keeps the lock");
+      master_ahead[0] = longint'(1) <<< 32;
+      send_time(0);
+      check(pd_u == longint'(1) <<< 32 && csr.mode == MODE_ACQUIRE && ev_lock_lost == 1,
+            "|u| of 2^32 is above an unlock threshold of 2^32 - 1");
+      master_ahead[0] = -(longint'(1) <<< 40);
+      repeat (3) send_time(0);
+      check(csr.mode == MODE_ACQUIRE && ev_lock_gained == 1, "no lock far away");
+    end
+
+    if (test == "disable") begin
+      int clears;
+      int loads;
+      acquire_and_lock();
+      clears = clear_count;
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b0;
+      repeat (100) @(posedge clk);
+      check(csr.mode == MODE_FREE_RUN && !csr.src_valid, "servo_enable low returns to FREE_RUN");
+      check(deselect_count == 1 && !sel.sel_valid, "selection dropped");
+      check(clear_count == clears + 1, "leaving TRACK clears the holdover memory");
+      check(loop_ops[$] == LOOP_LOAD && loop_values[$] == free_load(csr.loop_cfg.free_freq),
+            "free-run word loaded");
+      check(freq_words.size() > 0 && freq_words[$] == resp_words[$],
+            "word of the load handed to the counter");
+      check(csr.own_quality == 4'd15, "FREE_RUN quality");
+      loads = loop_ops.size();
+      send_time(0);
+      check(loop_ops.size() == loads && upd_count > 0 && last_upd_live,
+            "sample in FREE_RUN reaches the selector, not the loop");
+      propose(0);
+      check(commit_count == 1 && csr.mode == MODE_FREE_RUN, "no commit while servo_enable is low");
+
+      // Disable from ACQUIRE leaves the memory alone
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b1;
+      repeat (100) @(posedge clk);
+      check(commit_count == 2 && csr.mode == MODE_ACQUIRE, "pending proposal taken once enabled");
+      clears = clear_count;
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b0;
+      repeat (100) @(posedge clk);
+      check(csr.mode == MODE_FREE_RUN && deselect_count == 2 && clear_count == clears,
+            "leaving ACQUIRE keeps the memory");
+      check(loop_ops[$] == LOOP_LOAD && loop_values[$] == free_load(csr.loop_cfg.free_freq),
+            "free-run word loaded again");
+
+      // Disable from HOLDOVER clears the memory, with no selection to drop
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b1;
+      sel.prop_valid <= 1'b1;
+      sel.prop_port <= 3'd0;
+      repeat (100) @(posedge clk);
+      repeat (3) send_time(0);
+      check(csr.mode == MODE_TRACK, "TRACK again");
+      fail_source();
+      repeat (50) @(posedge clk);
+      check(csr.mode == MODE_HOLDOVER, "HOLDOVER after the failure");
+      clears = clear_count;
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b0;
+      repeat (100) @(posedge clk);
+      check(csr.mode == MODE_FREE_RUN && deselect_count == 2 && clear_count == clears + 1,
+            "leaving HOLDOVER clears the memory");
+    end
+
+    if (test == "free_word") begin
+      logic [FREQ_W-1:0] words[4];
+      int loads;
+      words = '{FREQ_NOM - 42'd5000, '1, '0, FREQ_NOM + 42'd366_503_876};
+      repeat (50) @(posedge clk);
+      check(loop_ops.size() == 1 && loop_ops[0] == LOOP_LOAD && loop_values[0] == free_load(
+            csr.loop_cfg.free_freq), "free-run word loaded after reset");
+      foreach (words[n]) begin
+        @(posedge clk);
+        csr.loop_cfg.free_freq <= words[n];
+        repeat (60) @(posedge clk);
+        check(loop_ops.size() == n + 2 && loop_ops[$] == LOOP_LOAD && loop_values[$] == free_load(
+              words[n]), $sformatf("new free-run word %0d loaded", n));
+        check(freq_words.size() == n + 2 && freq_words[$] == resp_words[$],
+              "its word handed to the counter");
+      end
+      repeat (200) @(posedge clk);
+      check(loop_ops.size() == 5, "an unchanged word is not loaded again");
+
+      // A change outside FREE_RUN waits for the next return to it
+      @(posedge clk);
+      csr.loop_cfg.free_freq <= FREQ_NOM + 42'd1000;
+      repeat (60) @(posedge clk);
+      acquire_and_lock();
+      loads = loop_ops.size();
+      @(posedge clk);
+      csr.loop_cfg.free_freq <= FREQ_NOM + 42'd77;
+      repeat (100) @(posedge clk);
+      check(loop_ops.size() == loads, "no load in TRACK");
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b0;
+      repeat (100) @(posedge clk);
+      check(
+          csr.mode == MODE_FREE_RUN && loop_ops.size() == loads + 1 && loop_values[$] == free_load(
+          FREQ_NOM + 42'd77), "the changed word is loaded on the return to FREE_RUN, once");
+    end
+
+    if (test == "quality") begin
+      check(csr.own_quality == expected_quality(MODE_FREE_RUN, 0, 0), "quality after reset");
+      master_ahead[0] = 300 * NS_RAW;
+      repeat (3) send_time(0);
+      check(csr.own_quality == 4'd15, "FREE_RUN ignores the port quality");
+      propose(0);
+      for (int n = 0; n < 6; n++) begin
+        msg_quality = QUAL_W'((n * 5) % 14);
+        send_time(0);
+        check(csr.own_quality == expected_quality(csr.mode, msg_quality, 0), $sformatf(
+              "quality %0d in mode %s", msg_quality, csr.mode.name()));
+      end
+      check(csr.mode == MODE_TRACK, "TRACK reached");
+      msg_quality = 4'd5;
+      send_time(0);
+      check(csr.own_quality == 4'd6, "TRACK adds one");
+      msg_quality = 4'd0;
+      master_ahead[2] = 700 * NS_RAW;
+      send_time(2);
+      check(csr.own_quality == 4'd6, "other ports do not set the quality");
+      fail_source();
+      repeat (50) @(posedge clk);
+      check(csr.mode == MODE_HOLDOVER, "HOLDOVER");
+      for (int fill = 0; fill <= 32; fill++) begin
+        fill_level <= 6'(fill);
+        repeat (3) @(posedge clk);
+        check(csr.own_quality == expected_quality(MODE_HOLDOVER, 5, fill), $sformatf(
+              "HOLDOVER quality with %0d blocks", fill));
+      end
+      send_time(2);
+      check(csr.own_quality == expected_quality(MODE_HOLDOVER, 5, 32),
+            "HOLDOVER keeps the last source quality");
+    end
+
+    if (test == "reset_mid") begin
+      acquire_and_lock();
+      master_ahead[0] = 350 * NS_RAW;
+      @(posedge clk);
+      queue.valid <= 1'b1;
+      queue.data.port <= 3'd0;
+      queue.data.msg.payload <= '0;
+      queue.data.msg.stamp <= arrival(0);
+      queue.data.msg.epoch <= bus.epoch;
+      do @(posedge clk); while (!queue.ready);
+      queue.valid <= 1'b0;
+      wait (loop.req_valid);
+      repeat (5) @(posedge clk);
+      rst <= 1'b1;
+      repeat (4) @(posedge clk);
+      rst <= 1'b0;
+      @(posedge clk);
+      check(csr.mode == MODE_FREE_RUN && !csr.src_valid && csr.pbo == '0 && !csr.sw_step_busy,
+            "reset in mid-traffic returns to FREE_RUN");
+      @(posedge clk);
+      check(csr.own_quality == 4'd15, "quality after reset");
+      repeat (50) @(posedge clk);
+      check(resp_words.size() == 1 && loop_ops[$] == LOOP_LOAD && loop_values[$] == free_load(
+            csr.loop_cfg.free_freq), "only the free-run load follows the reset");
+      for (int port = 0; port < NUM_PORTS; port++) sel.state[port] = PORT_STANDBY;
+      send_time(0);
+      check(last_upd_live && ev_outlier == 0, "tracker restarted by the reset");
+      propose(0);
+      check(csr.mode == MODE_ACQUIRE && csr.src_valid && csr.src_port == 0,
+            "first selection after the reset");
+      send_time(0);
+      check(loop_ops[$] == LOOP_UPDATE && pd_u == sat_u(wrap(expected_e(0) - expected_pbo16())),
+            "loop runs after the reset");
+    end
+
+    if (test == "stall") begin
+      int words;
+      int ops;
+      step_t s;
+      master_ahead[0] = 300 * NS_RAW;
+      repeat (3) send_time(0);
+      propose(0);
+      repeat (2) send_time(0);
+      check(csr.mode == MODE_ACQUIRE, "one sample short of the lock");
+
+      // The lock sample's word waits while its switch runs
+      words = freq_words.size();
+      ops = loop_ops.size();
+      hold_freq = 1'b1;
+      @(posedge clk);
+      queue.valid <= 1'b1;
+      queue.data.port <= 3'd0;
+      queue.data.msg.payload <= PAYLOAD_W'(time_msg_t'(
+      '{
+          msg_type: MSG_TIME,
+          ns: NS_W'(master_ns),
+          sec_low: 4'(master_sec % 16),
+          quality: 4'd2,
+          identity: 4'd0,
+          default: '0
+      }
+      ));
+      queue.data.msg.stamp <= arrival(0);
+      queue.data.msg.epoch <= bus.epoch;
+      do @(posedge clk); while (!queue.ready);
+      queue.valid <= 1'b0;
+      advance_master();
+      repeat (150) @(posedge clk);
+      check(
+          loop_ops.size() == ops + 2 && loop_ops[$] == LOOP_SWITCH && resp_words.size() == words + 2,
+          "switch answered while the update word waits");
+      check(ctl.freq_valid && ctl.freq == resp_words[words] && freq_words.size() == words,
+            "update word held for the counter");
+      hold_freq = 1'b0;
+      repeat (40) @(posedge clk);
+      check(
+          freq_words.size() == words + 2 && freq_words[words] == resp_words[words] &&
+              freq_words[words+1] == resp_words[words+1],
+          "both words handed in order");
+      check(csr.mode == MODE_TRACK, "TRACK after the stall");
+
+      // A software step waits on step_ready; the queue stays closed
+      s = '{sec: 48'sd3, ns: 30'd1_000, frac: '0};
+      hold_step = 1'b1;
+      @(posedge clk);
+      csr.sw_cmd.step_req <= 1'b1;
+      csr.sw_cmd.step <= s;
+      @(posedge clk);
+      csr.sw_cmd.step_req <= 1'b0;
+      queue.valid <= 1'b1;
+      queue.data.port <= 3'd0;
+      queue.data.msg.payload <= '0;
+      queue.data.msg.stamp <= arrival(0);
+      queue.data.msg.epoch <= bus.epoch;
+      for (int n = 0; n < 150; n++) begin
+        @(posedge clk);
+        check(!queue.ready, "no message taken while the step waits");
+      end
+      check(ctl.step_valid && ctl.step == s && steps_taken == 0 && csr.sw_step_busy,
+            "step held for the counter");
+      hold_step = 1'b0;
+      do @(posedge clk); while (!queue.ready);
+      queue.valid <= 1'b0;
+      check(steps_taken == 1 && last_step == s && !csr.sw_step_busy,
+            "step taken once, adjustment done before the next message");
+      check(gate_ops[$] == GATE_ADJUST, "trackers adjusted");
+      repeat (20) @(posedge clk);
+      check(ev_epoch_drop == 1, "message of the old epoch dropped");
+      pbo_add(-(longint'(s.sec) * SEC_RAW + longint'(s.ns) * NS_RAW));
+      send_time(0);
+      check(csr.mode == MODE_TRACK && loop_values[$] == 300 * NS_RAW, "lock kept through the step");
+    end
+
+    drain_words();
+    check(freq_words == resp_words, "every loop response handed to the counter once, in order");
+    repeat (20) @(posedge clk);
+    if (checks == 0 || failures != 0) begin
+      $display("TEST FAILED: %0d checks, %0d failures", checks, failures);
+      $fatal(1, "test %s failed", test);
+    end
+    $display("TEST PASSED: %s, %0d checks", test, checks);
+    $finish;
+  end
+
+endmodule
