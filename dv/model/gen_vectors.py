@@ -1,0 +1,526 @@
+#!/usr/bin/env python3
+"""Vector files for the outlier gate and loop filter unit benches, from dnd_model."""
+
+import argparse
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import dnd_model as m  # noqa: E402
+
+NS = 1 << 16
+REPO = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+GATE_FILE = "dv/tests/cases/outlier_gate_vectors.txt"
+LOOP_FILE = "dv/tests/cases/loop_filter_vectors.txt"
+
+
+class GateWriter:
+    """Drives the gate model and records every request with its expected result."""
+
+    def __init__(self, lines):
+        self.lines = lines
+        self.gate = m.OutlierGate()
+
+    def section(self, name):
+        self.lines.append(f"T {name}")
+        self.reset()
+
+    def reset(self):
+        self.gate.reset()
+        self.lines.append("X")
+
+    def config(self, **kw):
+        cfg = self.gate.cfg
+        for key, value in kw.items():
+            setattr(cfg, key, value)
+        self.lines.append(f"C {cfg.k} {cfg.warmup} {cfg.run_len} {cfg.floor} {cfg.run_tol} "
+                          f"{cfg.d_init}")
+
+    def median(self, port):
+        rec = self.gate.records[port]
+        if rec.median_known:
+            self.lines.append(f"M {port} {rec.median}")
+
+    def sample(self, port, e):
+        e = m.wrap(e)
+        res = self.gate.sample(port, e)
+        self.lines.append(f"Q {m.GATE_SAMPLE} {port} {e} {int(res.accept)} {int(res.live)} "
+                          f"{int(res.real_step)}")
+        self.median(port)
+        return res
+
+    def restart(self, port):
+        self.gate.restart(port)
+        self.lines.append(f"Q {m.GATE_RESTART} {port} 0 0 0 0")
+        self.median(port)
+
+    def adjust(self, delta):
+        delta = m.wrap(delta)
+        self.gate.adjust(delta)
+        self.lines.append(f"Q {m.GATE_ADJUST} 0 {delta} 0 0 0")
+        for port in range(len(self.gate.records)):
+            self.median(port)
+
+
+def gate_directed(w):
+    base = 1_000 * NS
+
+    w.section("warmup")
+    w.config(k=16, warmup=8, run_len=4, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
+    for i in range(12):
+        w.sample(0, base + (i % 3 - 1) * 7 * NS + i * 13)
+    w.config(warmup=0)
+    for i in range(4):
+        w.sample(1, -base + i * 5 * NS)
+    w.config(warmup=1)
+    for i in range(4):
+        w.sample(2, base * 3 - i * 5 * NS)
+    w.config(warmup=255)
+    for i in range(300):
+        w.sample(3, base + (i % 7) * 3 * NS)
+
+    w.section("reject")
+    w.config(k=16, warmup=4, run_len=4, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
+    for i in range(8):
+        w.sample(0, base + (i % 2) * NS)
+    for offset in (5_000, -5_000, 99, 101, 200, -150, 3, 0, 1_000_000, -7_000_000_000):
+        w.sample(0, base + offset * NS)
+        w.sample(0, base)
+    w.config(k=0, floor=0)
+    for i in range(6):
+        w.sample(0, base + i)
+    w.config(k=255, floor=(1 << 32) - 1)
+    for offset in (4_000, -60_000, 70_000):
+        w.sample(0, base + offset * NS)
+
+    w.section("runs")
+    w.config(k=16, warmup=4, run_len=4, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
+    for i in range(6):
+        w.sample(0, base)
+    # a real step of 1 us
+    for i in range(8):
+        w.sample(0, base + 1_000 * NS + (i % 2) * 10 * NS)
+    # a run broken by one accepted sample
+    w.sample(0, base + 3_000 * NS)
+    w.sample(0, base + 3_000 * NS)
+    w.sample(0, base + 1_000 * NS)
+    w.sample(0, base + 3_000 * NS)
+    # one miss inside a run, then the run goes on
+    w.sample(0, base + 3_000 * NS)
+    w.sample(0, base + 9_000 * NS)
+    w.sample(0, base + 3_000 * NS)
+    for i in range(4):
+        w.sample(0, base + 3_000 * NS)
+    for run_len in (2, 15):
+        w.config(run_len=run_len)
+        for i in range(6):
+            w.sample(1, -base)
+        for i in range(run_len + 6):
+            w.sample(1, -base - 40_000 * NS + i * NS)
+
+    w.section("misses")
+    w.config(k=16, warmup=4, run_len=4, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
+    for i in range(6):
+        w.sample(0, base)
+    # two similar delayed samples, then a real step: two misses restart the run
+    w.sample(0, base + 500 * NS)
+    w.sample(0, base + 510 * NS)
+    for i in range(6):
+        res = w.sample(0, base + 2_000 * NS)
+    assert res.accept or m.wrap(w.gate.records[0].median - (base + 2_000 * NS)) == 0
+    # alternating misses never build a run
+    for i in range(6):
+        w.sample(1, base)
+    for i in range(10):
+        w.sample(1, base + (1 + i % 2) * 4_000 * NS)
+
+    w.section("restart")
+    w.config(k=16, warmup=4, run_len=4, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
+    for i in range(6):
+        w.sample(5, base)
+    w.sample(5, base + 1_000 * NS)
+    w.restart(5)
+    for i in range(6):
+        w.sample(5, base + 7_000 * NS + i * NS)
+    w.restart(6)
+    w.sample(6, base)
+    w.restart(6)
+    w.restart(6)
+    w.sample(6, -base)
+
+    w.section("adjust")
+    w.config(k=16, warmup=4, run_len=3, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
+    for port in range(8):
+        for i in range(5):
+            w.sample(port, port * 1_000_000 * NS + i)
+    w.sample(2, 2_000_000 * NS + 5_000 * NS)
+    for delta in (1_234 * NS + 7, -5 * NS, 7_999_999_999 * NS, -8_000_000_000 * NS, 0,
+                  m.OFS_HALF - 1):
+        w.adjust(delta)
+        w.sample(2, 2_000_000 * NS + 5_000 * NS - delta)
+    w.sample(2, 2_000_000 * NS + 5_000 * NS - m.OFS_HALF + 1)
+    w.restart(3)
+    w.adjust(100 * NS)
+    w.sample(3, 0)
+
+    w.section("wrap")
+    w.config(k=16, warmup=4, run_len=3, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
+    edge = m.OFS_HALF
+    for i in range(8):
+        w.sample(0, edge - 30 * NS + i * 10 * NS)
+    for i in range(8):
+        w.sample(0, -edge + i * 3 * NS)
+    for i in range(5):
+        w.sample(0, -edge + 2_000 * NS)
+    for i in range(5):
+        w.sample(0, edge - 2_000 * NS)
+    for i in range(6):
+        w.sample(1, 0)
+    w.sample(1, edge - 1)
+    w.sample(1, -edge)
+
+    w.section("saturate")
+    w.config(k=255, warmup=2, run_len=2, floor=0, run_tol=(1 << 32) - 1, d_init=(1 << 32) - 1)
+    for i in range(6):
+        w.sample(0, (i % 2) * m.OFS_HALF)
+    w.config(k=4, d_init=1)
+    w.restart(0)
+    for i in range(6):
+        w.sample(0, 0)
+    w.sample(0, 1)
+    w.sample(0, -1)
+    w.sample(0, -2)
+
+    # the distance to the anchor is not limited to 32 bits
+    w.section("far_anchor")
+    w.config(k=4, warmup=2, run_len=2, floor=0, run_tol=(1 << 32) - 1, d_init=1)
+    for i in range(4):
+        w.sample(0, 0)
+    w.sample(0, -1)
+    w.sample(0, 1 << 40)
+    for distance in ((1 << 32) - 1, 1 << 32, (1 << 32) + 1):
+        w.restart(1)
+        for i in range(4):
+            w.sample(1, 0)
+        w.sample(1, 1 << 20)
+        w.sample(1, (1 << 20) + distance)
+        w.sample(1, (1 << 20) - distance)
+
+
+def gate_random(w, rng, count):
+    w.section("random")
+    centres = [rng.randrange(-m.OFS_HALF, m.OFS_HALF) for _ in range(8)]
+    sigma = [rng.choice((1, 10, 100, 2_000)) * NS for _ in range(8)]
+
+    def random_config():
+        w.config(k=rng.choice((0, 4, 12, 16, 24, 40, 255, rng.randrange(256))),
+                 warmup=rng.choice((0, 1, 2, 4, 8, 16, rng.randrange(256))),
+                 run_len=rng.randrange(2, 16),
+                 floor=rng.choice((0, rng.randrange(1 << 16), rng.randrange(1 << 26),
+                                   rng.randrange(1 << 32))),
+                 run_tol=rng.choice((0, rng.randrange(1 << 20), rng.randrange(1 << 28),
+                                     rng.randrange(1 << 32))),
+                 d_init=rng.choice((0, 1, rng.randrange(1 << 20), rng.randrange(1 << 32))))
+
+    random_config()
+    for _ in range(count):
+        roll = rng.random()
+        port = rng.randrange(8)
+        if roll < 0.01:
+            random_config()
+        elif roll < 0.02:
+            w.restart(port)
+        elif roll < 0.03:
+            delta = rng.choice((rng.randrange(-(1 << 30), 1 << 30),
+                                rng.randrange(-m.OFS_HALF, m.OFS_HALF)))
+            w.adjust(delta)
+            centres = [m.wrap(c - delta) for c in centres]
+        elif roll < 0.035:
+            w.reset()
+        else:
+            if rng.random() < 0.01:
+                centres[port] = m.wrap(centres[port] + rng.randrange(-(1 << 40), 1 << 40))
+            if rng.random() < 0.002:
+                centres[port] = m.wrap(centres[port] + rng.randrange(-m.OFS_HALF, m.OFS_HALF))
+            noise = int(rng.gauss(0, sigma[port]))
+            if rng.random() < 0.08:
+                noise += rng.choice((1, -1)) * rng.randrange(1, 1 << rng.randrange(20, 49))
+            w.sample(port, centres[port] + noise)
+
+
+class LoopWriter:
+    """Drives the loop model and records every request with its expected result."""
+
+    def __init__(self, lines):
+        self.lines = lines
+        self.loop = m.LoopFilter()
+
+    def section(self, name):
+        self.lines.append(f"T {name}")
+        self.reset()
+
+    def reset(self):
+        self.loop.reset()
+        self.lines.append("X")
+
+    def config(self, kp_acq=None, ki_acq=None, kp_trk=None, ki_trk=None, clamp=None):
+        cfg = self.loop.cfg
+        if kp_acq is not None:
+            cfg.kp_acq = m.Gain(*kp_acq)
+        if ki_acq is not None:
+            cfg.ki_acq = m.Gain(*ki_acq)
+        if kp_trk is not None:
+            cfg.kp_trk = m.Gain(*kp_trk)
+        if ki_trk is not None:
+            cfg.ki_trk = m.Gain(*ki_trk)
+        if clamp is not None:
+            cfg.clamp = clamp
+        gains = (cfg.kp_acq, cfg.ki_acq, cfg.kp_trk, cfg.ki_trk)
+        text = " ".join(f"{g.mant} {g.shift}" for g in gains)
+        self.lines.append(f"C {text} {cfg.clamp}")
+
+    def request(self, op, track=0, u=0, load=0):
+        res = self.loop.request(op, track, u, load)
+        self.lines.append(f"Q {op} {int(track)} {u} {load} {res.freq} {res.integ} "
+                          f"{int(res.clamp_hi)} {int(res.clamp_lo)}")
+        return res
+
+    def update(self, u, track=0):
+        return self.request(m.LOOP_UPDATE, track, u, 0)
+
+    def load(self, value):
+        return self.request(m.LOOP_LOAD, 0, 0, value)
+
+    def switch(self, track):
+        return self.request(m.LOOP_SWITCH, track, 0, 0)
+
+
+def loop_directed(w):
+    w.section("update")
+    w.config(kp_acq=(0x8000, 20), ki_acq=(0x8000, 28), kp_trk=(0x8000, 22),
+             ki_trk=(0x8000, 32), clamp=m.CLAMP_MAX)
+    for u in (0, 1, -1, 100 * NS, -100 * NS, 12_345, -12_345, 1 << 20, -(1 << 20)):
+        w.update(u)
+    for u in (5 * NS, -3 * NS, 7):
+        w.update(u, track=1)
+
+    w.section("clamp")
+    w.config(kp_acq=(0xFFFF, 8), ki_acq=(0xFFFF, 16), clamp=1_000_000)
+    res = w.update(1 << 40)
+    assert res.clamp_hi
+    w.update(1 << 40)
+    w.update(1 << 30)
+    res = w.update(-(1 << 40))
+    assert res.clamp_lo
+    w.update(-(1 << 40))
+    w.update(-(1 << 20))
+    w.update(0)
+    # at hi with dI < 0 the integrator still moves
+    w.load(m.INTEG_MAX)
+    w.config(kp_acq=(0xFFFF, 0), ki_acq=(1, 40))
+    w.update(-(1 << 20))
+    w.update(-(1 << 20))
+    w.load(m.INTEG_MIN)
+    w.update(1 << 20)
+    w.config(clamp=0)
+    w.update(1)
+    w.update(-1)
+    w.update(0)
+    w.config(clamp=m.CLAMP_MAX)
+    w.update(m.U_MAX)
+    w.update(m.U_MIN)
+
+    # a programmed clamp above the 200 ppm pull-in range
+    w.section("clamp_over")
+    w.config(kp_acq=(0xFFFF, 8), ki_acq=(0xFFFF, 16), clamp=(1 << 29) - 1)
+    w.update(m.U_MAX)
+    w.update(m.U_MIN)
+    w.load(m.INTEG_MAX)
+    w.load(m.INTEG_MIN)
+    for clamp in (m.CLAMP_MAX + 1, m.CLAMP_MAX):
+        w.config(clamp=clamp)
+        for value in (m.CLAMP_MAX << 32, (m.CLAMP_MAX << 32) + 1, -(m.CLAMP_MAX << 32),
+                      -(m.CLAMP_MAX << 32) - 1):
+            w.load(value)
+        w.update(1 << 20)
+
+    w.section("load")
+    w.config(kp_acq=(0x4000, 18), ki_acq=(0x4000, 30), kp_trk=(0x4000, 21),
+             ki_trk=(0x4000, 34), clamp=366_503_876)
+    for value in (0, 1, -1, 12_345 << 32, -(12_345 << 32) - 5, m.CLAMP_MAX << 32,
+                  (m.CLAMP_MAX << 32) + 1, -(m.CLAMP_MAX << 32) - 1, m.INTEG_MAX, m.INTEG_MIN,
+                  m.free_run_integ(m.FREQ_NOM + 50_000), m.free_run_integ(m.FREQ_NOM - 1)):
+        w.load(value)
+        w.update(1_000 * NS)
+    w.update(77 * NS)
+    w.load(5 << 32)
+    w.switch(1)
+    w.switch(0)
+
+    w.section("switch")
+    w.config(kp_acq=(0xC000, 16), ki_acq=(0x8000, 30), kp_trk=(0x3000, 20),
+             ki_trk=(0x8000, 34), clamp=m.CLAMP_MAX)
+    w.update(300 * NS)
+    w.switch(1)
+    w.update(-40 * NS, track=1)
+    w.switch(0)
+    w.switch(0)
+    w.update(17 * NS, track=0)
+    w.switch(1)
+    w.switch(1)
+    w.update(-(1 << 30), track=1)
+    w.switch(0)
+    # moving the whole P = 2^40 into I saturates the integrator
+    w.config(kp_acq=(0xFFFF, 0), kp_trk=(0, 0), ki_acq=(0, 0), ki_trk=(0, 0))
+    w.update(1 << 30)
+    w.switch(1)
+    w.switch(0)
+    w.update(-(1 << 30))
+    w.switch(1)
+
+    # switch latency: Kp of the current set against the Kp of the kept P (comments: cycles)
+    w.section("switch_kp")
+    w.config(kp_acq=(0xC000, 16), ki_acq=(0x8000, 30), kp_trk=(0x3000, 20),
+             ki_trk=(0x8000, 34), clamp=m.CLAMP_MAX)
+    w.update(300 * NS)
+    w.config(kp_acq=(0xC400, 16))  # current set, mantissa
+    w.switch(1)  # 14
+    w.update(-40 * NS, track=1)
+    w.config(kp_trk=(0x3000, 21))  # current set, shift
+    w.switch(0)  # 14
+    w.config(kp_acq=(0xC400, 17))
+    w.switch(0)  # 14, same set
+    w.switch(1)  # 11, kept P from that switch
+    w.config(kp_trk=(0x3000, 21))  # rewrite, same value
+    w.switch(0)  # 11
+    w.config(kp_trk=(0x1000, 19))  # other set
+    w.switch(1)  # 11
+    w.config(kp_trk=(0x2000, 19))
+    w.config(kp_trk=(0x1000, 19))  # changed and restored
+    w.switch(0)  # 11
+    w.config(kp_acq=(0x6200, 16))  # same gain, other encoding
+    w.switch(1)  # 14
+    w.config(kp_trk=(0xFFFF, 1))
+    w.update(m.U_MIN, track=1)
+    w.config(kp_trk=(0xFFFF, 0))  # P saturated with either Kp
+    w.switch(0)  # 14
+    w.update(1, track=0)
+    w.config(kp_acq=(0x0001, 63))  # P is 0 with either Kp
+    w.switch(1)  # 14
+    w.config(kp_trk=(0x5555, 20))
+    w.load(9 << 32)
+    w.switch(0)  # 11, a load clears the kept P
+    w.update(0)
+    w.config(kp_acq=(0x1234, 18))
+    w.switch(1)  # 11, u_last = 0
+    w.update(5 * NS, track=1)
+    w.config(kp_acq=(0x4321, 18))
+    w.reset()
+    w.config(kp_trk=(0x4000, 18))
+    w.switch(1)  # 11, after reset
+
+    w.section("shifts")
+    for shift in (0, 1, 31, 32, 33, 47, 48, 62, 63):
+        w.config(kp_acq=(0xFFFF, shift), ki_acq=(0xFFFF, shift), kp_trk=(1, shift),
+                 ki_trk=(1, shift), clamp=m.CLAMP_MAX)
+        for u in (m.U_MAX, m.U_MIN, 1, -1, 0xFFFF, -0x10000):
+            w.load(0)
+            w.update(u)
+            w.update(u, track=1)
+            w.switch(0)
+    w.config(kp_acq=(0, 0), ki_acq=(0, 0))
+    w.update(m.U_MAX)
+
+    w.section("reset")
+    w.config(kp_acq=(0x8000, 16), ki_acq=(0x8000, 24), kp_trk=(0x8000, 18),
+             ki_trk=(0x8000, 30), clamp=m.CLAMP_MAX)
+    w.update(2_000 * NS, track=1)
+    w.reset()
+    w.switch(0)
+    w.update(-2_000 * NS)
+    w.reset()
+    w.switch(1)
+
+
+def loop_random(w, rng, count):
+    w.section("random")
+
+    def gain():
+        return (rng.choice((0, 1, 0xFFFF, rng.randrange(1 << 16))),
+                rng.choice((0, 63, rng.randrange(64), rng.randrange(12, 40))))
+
+    def random_config():
+        w.config(kp_acq=gain(), ki_acq=gain(), kp_trk=gain(), ki_trk=gain(),
+                 clamp=rng.choice((0, 1, m.CLAMP_MAX, rng.randrange(m.CLAMP_MAX + 1),
+                                   rng.randrange(1 << 16))))
+
+    def random_u():
+        width = rng.randrange(0, 49)
+        mag = rng.randrange(1 << width) if width else 0
+        u = -mag if rng.random() < 0.5 else mag
+        return m.saturate(u, m.U_MIN, m.U_MAX)
+
+    random_config()
+    for _ in range(count):
+        roll = rng.random()
+        if roll < 0.02:
+            random_config()
+        elif roll < 0.025:
+            w.reset()
+        elif roll < 0.06:
+            width = rng.randrange(0, 65)
+            value = rng.randrange(1 << width) if width else 0
+            w.load(m.saturate(value if rng.random() < 0.5 else -value, m.INTEG_MIN, m.INTEG_MAX))
+        elif roll < 0.12:
+            w.switch(rng.randrange(2))
+        else:
+            w.update(random_u(), track=rng.randrange(2))
+
+
+def write(path, command, lines, legend):
+    with open(os.path.join(REPO, path), "w", encoding="ascii") as out:
+        out.write(f"# generated by dv/model/gen_vectors.py: {command}\n")
+        for text in legend:
+            out.write(f"# {text}\n")
+        for line in lines:
+            out.write(line + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--gate-count", type=int, default=4000)
+    parser.add_argument("--loop-count", type=int, default=4000)
+    args = parser.parse_args()
+    command = (f"python3 dv/model/gen_vectors.py --seed {args.seed} "
+               f"--gate-count {args.gate_count} --loop-count {args.loop_count}")
+
+    rng = random.Random(args.seed)
+    gate_lines = []
+    writer = GateWriter(gate_lines)
+    gate_directed(writer)
+    gate_random(writer, rng, args.gate_count)
+    write(GATE_FILE, command, gate_lines, [
+        "T name: section, X: reset, C k warmup run_len floor run_tol d_init",
+        "Q op port value accept live real_step: request and response (flags of samples only)",
+        "M port median: read-back after the request above",
+    ])
+
+    loop_lines = []
+    writer = LoopWriter(loop_lines)
+    loop_directed(writer)
+    loop_random(writer, rng, args.loop_count)
+    write(LOOP_FILE, command, loop_lines, [
+        "T name: section, X: reset, C kp_acq ki_acq kp_trk ki_trk (mant shift each) clamp",
+        "Q op track u load freq integ clamp_hi clamp_lo: request and response",
+    ])
+
+    for path, lines in ((GATE_FILE, gate_lines), (LOOP_FILE, loop_lines)):
+        requests = sum(1 for line in lines if line.startswith("Q"))
+        print(f"{path}: {requests} requests, {len(lines)} lines")
+
+
+if __name__ == "__main__":
+    main()

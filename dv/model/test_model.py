@@ -1,0 +1,557 @@
+"""Self-tests of the reference model on cases worked by hand from the specification."""
+
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import dnd_model as m  # noqa: E402
+
+NS = 1 << 16
+
+
+def test_crc_examples():
+    assert m.crc8(0) == 0x95
+    assert m.crc8(0x12_3456_789A_BCDE) == 0xCF
+
+
+def test_payload_round_trip():
+    payload = m.make_time_payload(ns=999_999_999, sec_low=9, seq=1023, identity=5, quality=3)
+    msg = m.decode_payload(payload)
+    assert (msg.kind, msg.ns, msg.sec_low, msg.seq, msg.identity, msg.quality) == (
+        0, 999_999_999, 9, 1023, 5, 3)
+    assert m.payload_check_ok(payload)
+    assert not m.payload_check_ok(payload ^ (1 << 40))
+    payload = m.make_seconds_payload((1 << 48) - 2, identity=12)
+    msg = m.decode_payload(payload)
+    assert (msg.kind, msg.sec, msg.identity) == (1, (1 << 48) - 2, 12)
+
+
+def test_phase_error_across_wrap():
+    # master at 15.999999999 s (mod 16), we are at 16.000000001 s: we lead by 2 ns
+    res = m.phase_detect(15, 999_999_999, 0, 16, 1, 0, 0)
+    assert res.e == -2 * NS
+    # and the other way round, with a path delay of 1.5 ns
+    res = m.phase_detect(0, 1, 3 * NS // 2, 31, 999_999_999, 0x8000, 0)
+    assert res.e == 2 * NS + NS // 2 + NS // 2
+    # exactly half a span lands on -8 s
+    res = m.phase_detect(8, 0, 0, 0, 0, 0, 0)
+    assert res.e == -m.OFS_HALF
+
+
+def test_phase_error_build_out_and_saturation():
+    res = m.phase_detect(0, 1_000, 0, 0, 0, 0, 400 * NS)
+    assert (res.e, res.e_pbo, res.u) == (1_000 * NS, 600 * NS, 600 * NS)
+    res = m.phase_detect(3, 0, 0, 0, 0, 0, 0)
+    assert res.e == 3 * m.NS_PER_SEC * NS
+    assert res.u == m.U_MAX
+    res = m.phase_detect(0, 0, 0, 3, 0, 0, 0)
+    assert res.u == m.U_MIN
+
+
+def test_pbo16_of_negative_seconds():
+    assert m.pbo16((-1, 500_000_000, 0)) == -500_000_000 * NS
+    assert m.pbo16((17, 0, 5)) == m.NS_PER_SEC * NS + 5
+    assert m.pbo_from_raw(-NS) == (-1, 999_999_999, 0)
+
+
+def test_step_normalization():
+    assert m.step_from_frac40(-3 * (m.NS_PER_SEC << 40) // 2) == (-2, 500_000_000, 0)
+    assert m.step_from_raw(-NS) == (-1, 999_999_999, 0)
+    assert m.step_mod16((-2, 500_000_000, 0)) == -1_500_000_000 * NS
+    assert m.step_mod16((32, 0, 0)) == 0
+    assert m.step_mod16((0, 7, 1 << 39)) == 7 * NS + (1 << 15)
+
+
+def test_tracker_run_to_real_step():
+    gate = m.OutlierGate(cfg=m.GateConfig(k=16, warmup=2, run_len=3, floor=20 * NS,
+                                          run_tol=50 * NS, d_init=4 * NS))
+    rec = gate.records[0]
+    assert gate.sample(0, 0) == m.GateResult(True, True, False)
+    assert (rec.median, rec.dev, rec.count) == (0, 262_144, 1)
+    assert gate.sample(0, 0) == m.GateResult(True, True, False)
+    assert (rec.median, rec.dev, rec.count) == (0, 196_608, 2)
+    # judged: thr = max(4 * d, floor) = 20 ns, so 100 ns is rejected and becomes the anchor
+    assert gate.sample(0, 100 * NS) == m.GateResult(False, False, False)
+    assert (rec.median, rec.dev, rec.run, rec.anchor) == (24_576, 208_896, 1, 100 * NS)
+    assert gate.sample(0, 110 * NS) == m.GateResult(False, True, False)
+    assert rec.run == 2
+    assert gate.sample(0, 90 * NS) == m.GateResult(False, True, True)
+    assert (rec.median, rec.dev, rec.count, rec.run) == (90 * NS, 4 * NS, 1, 0)
+    # W - 1 samples after the step are not judged
+    assert gate.sample(0, 5_000 * NS).accept
+
+
+def test_tracker_two_misses_restart_run():
+    gate = m.OutlierGate(cfg=m.GateConfig(k=16, warmup=1, run_len=4, floor=20 * NS,
+                                          run_tol=50 * NS, d_init=4 * NS))
+    rec = gate.records[3]
+    gate.sample(3, 0)
+    gate.sample(3, 500 * NS)
+    gate.sample(3, 510 * NS)
+    assert rec.run == 2
+    gate.sample(3, 2_000 * NS)
+    assert (rec.run, rec.miss, rec.anchor) == (2, True, 500 * NS)
+    gate.sample(3, 2_000 * NS)
+    assert (rec.run, rec.miss, rec.anchor) == (1, False, 2_000 * NS)
+    gate.sample(3, 2_000 * NS)
+    gate.sample(3, 2_000 * NS)
+    assert gate.sample(3, 2_000 * NS).real_step
+
+
+def test_tracker_adjust_and_restart():
+    gate = m.OutlierGate(cfg=m.GateConfig(warmup=1))
+    gate.sample(1, m.OFS_HALF - NS)
+    gate.adjust(-2 * NS)
+    assert gate.records[1].median == -m.OFS_HALF + NS
+    gate.restart(1)
+    assert gate.records[1].count == 0
+    assert gate.sample(1, 77).accept
+    assert gate.records[1].median == 77
+
+
+def test_loop_clamp_and_anti_windup():
+    cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(1, 32), clamp=1_000)
+    loop = m.LoopFilter(cfg)
+    res = loop.update(5_000, track=False)
+    # P = 5000 pushes F past hi, and dI = 5000 > 0 is dropped
+    assert res == m.LoopResult(m.FREQ_NOM + 1_000, 0, True, False)
+    res = loop.update(-200, track=False)
+    assert res == m.LoopResult(m.FREQ_NOM - 200 - 1, -200, False, False)
+    loop.load(-(1_000 << 32))
+    res = loop.update(-1, track=False)
+    # F_unc = F_nom - 1000 - 1 - 1 < lo, dI < 0 is dropped
+    assert res == m.LoopResult(m.FREQ_NOM - 1_000, -(1_000 << 32), False, True)
+
+
+def test_loop_truncation_toward_zero():
+    cfg = m.LoopConfig(kp_acq=m.Gain(3, 2), ki_acq=m.Gain(3, 34), clamp=m.CLAMP_MAX)
+    loop = m.LoopFilter(cfg)
+    res = loop.update(-5, track=False)
+    # P = -(15 >> 2) = -3, dI = -((15 << 32) >> 34) = -(15 << 32 >> 34) = -3 * 2^30 rounded toward 0
+    assert res.integ == -((15 << 32) >> 34)
+    assert res.freq == m.FREQ_NOM + (res.integ >> 32) - 3
+
+
+def test_loop_load_limits_and_switch():
+    cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(0, 0), kp_trk=m.Gain(1, 2),
+                       ki_trk=m.Gain(0, 0), clamp=100)
+    loop = m.LoopFilter(cfg)
+    assert loop.load(1 << 50).integ == 100 << 32
+    assert loop.load(-(1 << 50)).freq == m.FREQ_NOM - 100
+    loop.load(0)
+    res = loop.update(40, track=False)
+    assert res.freq == m.FREQ_NOM + 40
+    # P moves from 40 to 10 and the difference goes into I: F stays
+    res = loop.switch(True)
+    assert res.integ == 30 << 32
+    assert res.freq == m.FREQ_NOM + 40
+    res = loop.switch(False)
+    assert res.integ == 0 and res.freq == m.FREQ_NOM + 40
+
+
+def test_loop_clamp_limited_to_pull_in_range():
+    cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(0, 0), clamp=(1 << 29) - 1)
+    loop = m.LoopFilter(cfg)
+    res = loop.update(m.U_MAX, track=False)
+    assert res == m.LoopResult(m.FREQ_NOM + m.CLAMP_MAX, 0, True, False)
+    # load flags compare v with the clamp used, not the programmed one
+    assert loop.load((m.CLAMP_MAX << 32) + 1) == m.LoopResult(
+        m.FREQ_NOM + m.CLAMP_MAX, m.CLAMP_MAX << 32, True, False)
+    assert loop.load(-(m.CLAMP_MAX << 32)).clamp_lo is False
+    # a load keeps the gain set, an update takes the request's
+    loop.update(5, track=True)
+    loop.load(0)
+    assert loop.track
+
+
+def test_step_threshold_on_whole_ns():
+    servo = m.Servo()
+    servo.regs.write("STEP_THR", 1_000)
+    assert not servo.exceeds_step_threshold(1_000 * NS + NS - 1)
+    assert not servo.exceeds_step_threshold(-(1_000 * NS + NS - 1))
+    assert servo.exceeds_step_threshold(1_001 * NS)
+
+
+def test_free_run_load_saturates():
+    assert m.free_run_integ((1 << 42) - 1) == m.INTEG_MAX
+    assert m.free_run_integ(0) == m.INTEG_MIN
+    assert m.free_run_integ(m.FREQ_NOM + 3) == 3 << 32
+
+
+def hold_blocks(memory, means, shift=0):
+    for mean in means:
+        for _ in range(1 << shift):
+            memory.cycle(True, shift + 5, 0xFFFF_FFFF, mean, sample_valid=True, tick=False)
+            memory.cycle(True, shift + 5, 0xFFFF_FFFF, mean, tick=True)
+
+
+def test_holdover_line_fit():
+    memory = m.HoldoverMemory()
+    # means 100, 103, 106, 109: sum 418, weighted sum 642, T = 30, D_4 = 10, b = 3
+    hold_blocks(memory, [100, 103, 106, 109])
+    assert (memory.fill, memory.sum_f, memory.sum_kf) == (4, 418, 642)
+    assert memory.fit(0) == (104, 3)
+    assert memory.cycle(True, 5, 0xFFFF_FFFF, 7, freeze=True) == 104 + 3 * 4 // 2
+    assert memory.cycle(True, 5, 0xFFFF_FFFF, 7, tick=True) == 113
+    assert memory.cycle(True, 5, 0xFFFF_FFFF, 7, tick=True, clamp_hi=True) == 113
+    assert memory.cycle(True, 5, 0xFFFF_FFFF, 7, tick=True, clamp_lo=True) == 116
+    assert memory.cycle(True, 5, 0xFFFF_FFFF, 7, freeze=True) is None
+    memory.cycle(True, 5, 0xFFFF_FFFF, 7, clear=True)
+    assert memory.fill == 0 and not memory.frozen
+
+
+def test_holdover_partial_block_at_freeze():
+    memory = m.HoldoverMemory()
+    # blocks of 2 updates, T = 200, b = (200 >> 1) // 10 = 10 per update, M = 130
+    hold_blocks(memory, [100, 120, 140, 160], shift=1)
+    assert memory.fit(1) == (130, 10)
+    memory.cycle(True, 6, 0xFFFF_FFFF, 500, sample_valid=True, tick=True)
+    # one tick into the next block, whose samples are dropped: 130 + 10 * (4 * 2 + 2) / 2
+    assert memory.cycle(True, 6, 0xFFFF_FFFF, 0, freeze=True) == 180
+    assert memory.fill == 4 and memory.block_count == 0
+
+
+def test_holdover_falling_slope_and_cap():
+    memory = m.HoldoverMemory()
+    hold_blocks(memory, [-100, -103, -106, -109], shift=1)
+    # T = -30, (30 >> 1) // 10 = 1, so b = -1 per update over blocks of 2 updates
+    assert memory.fit(1) == (-104, -1)
+    assert memory.cycle(True, 6, 0xFFFF_FFFF, 0, freeze=True) == -104 + ((-1 * 8) >> 1)
+    memory = m.HoldoverMemory()
+    hold_blocks(memory, [0, 1 << 20, 2 << 20])
+    assert memory.fit(0) == (1 << 20, 1 << 20)
+    # capped at max_drift * 2^16, halving floors
+    est = memory.cycle(True, 5, 3, 0, freeze=True)
+    assert memory.slope == 3 << 16 and est == (1 << 20) + ((3 << 16) * 3 >> 1)
+
+
+def test_holdover_means_and_ring():
+    memory = m.HoldoverMemory()
+    for sample in (-7, -6):
+        memory.cycle(True, 5, 0, sample, sample_valid=True)
+    memory.cycle(True, 5, 0, 0, tick=True)
+    # -13 / 2 truncates toward zero
+    assert memory.ring == [-6]
+    # an empty block takes the sample on its closing cycle
+    memory.cycle(True, 5, 0, 41, tick=True)
+    assert memory.ring == [-6, 41]
+    # record low holds the partial block
+    memory.cycle(False, 5, 0, 9, sample_valid=True, tick=True)
+    assert memory.fill == 2 and memory.block_count == 0
+    values = [((k * 7919) % 1000) - 500 for k in range(40)]
+    memory = m.HoldoverMemory()
+    hold_blocks(memory, values)
+    kept = values[-32:]
+    assert memory.fill == 32 and memory.sum_f == sum(kept)
+    assert memory.sum_kf == sum(k * f for k, f in enumerate(kept))
+
+
+def test_holdover_without_slope():
+    memory = m.HoldoverMemory(drift_en=False)
+    hold_blocks(memory, [100, 103, 106, 109])
+    assert memory.cycle(True, 5, 0xFFFF_FFFF, 0, freeze=True) == 104
+    assert memory.cycle(True, 5, 0xFFFF_FFFF, 0, tick=True) == 104
+    memory = m.HoldoverMemory()
+    hold_blocks(memory, [100])
+    assert memory.cycle(True, 5, 0xFFFF_FFFF, -55, freeze=True) == -55
+
+
+def test_holdover_block_count_limit():
+    memory = m.HoldoverMemory()
+    for _ in range(m.HOLD_BLOCK_MAX):
+        memory.cycle(True, 5, 0, 2, sample_valid=True)
+    memory.cycle(True, 5, 0, 1 << 40, sample_valid=True, tick=True)
+    assert memory.ring == [2]
+
+
+def test_quality_table():
+    assert m.own_quality(m.MODE_FREE_RUN, 0, 0) == 15
+    assert m.own_quality(m.MODE_ACQUIRE, 12, 0) == 14
+    assert m.own_quality(m.MODE_TRACK, 2, 0) == 3
+    assert m.own_quality(m.MODE_HOLDOVER, 2, 32) == 4
+    assert m.own_quality(m.MODE_HOLDOVER, 2, 31) == 6
+    assert m.own_quality(m.MODE_HOLDOVER, 2, 1) == 14
+
+
+def test_seconds_check():
+    # arrival at 100.000000500 s with 500 ns delay: the master launched at 100 s
+    arrival = (100, 500, 0)
+    assert m.seconds_mismatch(100, arrival, 500 * NS, (0, 0, 0), 0) == 0
+    assert m.seconds_mismatch(116, arrival, 500 * NS, (0, 0, 0), 0) == 1
+    assert m.seconds_mismatch(84, arrival, 500 * NS, (0, 0, 0), 0) == -1
+    assert m.seconds_mismatch(107, arrival, 500 * NS, (0, 0, 0), 0) == 0
+    assert m.seconds_mismatch(108, arrival, 500 * NS, (0, 0, 0), 0) == 1
+
+
+# loop filter latencies come from m.LoopLatency, per request
+LATENCY = {"GRSP": {m.GATE_SAMPLE: 11, m.GATE_RESTART: 1, m.GATE_ADJUST: 14}}
+
+
+class TraceWriter:
+    """Writes the model's own expectations as trace lines with the specified latencies."""
+
+    def __init__(self, kp_write=None):
+        self.servo = m.Servo()
+        self.hold = m.HoldoverMemory()
+        self.lines = []
+        self.clock = 0
+        self.requests = {}
+        self.loop_timing = m.LoopLatency()
+        self.loop_cycles = None
+        # (register, value) written just ahead of the first switch
+        self.kp_write = kp_write
+        self.integ = 0
+        self.record = 0
+
+    def emit(self, kind, *fields, gap=1):
+        self.clock += gap
+        self.lines.append(f"{self.clock} {kind} " + " ".join(str(f) for f in fields))
+
+    def cfg(self, name, value):
+        self.emit("CFG", name, value)
+        self.servo.regs.write(name, value)
+        self.servo.sync_config()
+
+    def request(self, unit, op, *fields):
+        self.emit(unit, op, *fields)
+        self.requests[unit[0] + "RSP"] = (op, self.clock)
+
+    def response(self, unit, *fields):
+        op, clock = self.requests[unit]
+        cycles = self.loop_cycles if unit == "LRSP" else LATENCY[unit][op]
+        self.clock = clock + cycles - 1
+        self.emit(unit, *fields)
+
+    def expected(self, out):
+        for exp in out:
+            fields = [0 if f is None else f for f in exp.fields]
+            if exp.kind == "PD":
+                self.emit("PD", *fields, gap=10)
+            elif exp.kind == "GREQ":
+                self.request("GREQ", *fields)
+                if fields[0] != m.GATE_SAMPLE:
+                    self.response("GRSP", 0, 0, 0)
+            elif exp.kind == "GRSP":
+                self.response("GRSP", *fields)
+            elif exp.kind == "LREQ":
+                if fields[0] == m.LOOP_SWITCH and self.kp_write:
+                    self.cfg(*self.kp_write)
+                    self.kp_write = None
+                self.loop_cycles = self.loop_timing.request(
+                    fields[0], fields[1], fields[2], self.servo.regs.loop_config())
+                self.request("LREQ", *(fields + [0, 0, 0, 0])[:4])
+            elif exp.kind == "LRSP":
+                self.response("LRSP", *fields)
+                self.integ = fields[1]
+            elif exp.kind == "SEL":
+                self.emit("SEL", *(fields[:5] + [0, 0]))
+            elif exp.kind == "MODE":
+                self.emit("MODE", *fields)
+                if self.record != int(fields[0] == m.MODE_TRACK):
+                    self.record = int(fields[0] == m.MODE_TRACK)
+                    self.emit("HLEVEL", self.record, 0, 0, gap=0)
+            elif exp.kind == "HSAMP":
+                self.emit("HSAMP", *fields)
+                self.hold.cycle(self.record, 5, 0xFFFF_FFFF, fields[0], sample_valid=True)
+            elif exp.kind == "HCLEAR":
+                self.emit("HOLD", 0, 1, 0, 0, 0)
+                self.hold.cycle(self.record, 5, 0xFFFF_FFFF, self.integ, clear=True)
+            elif exp.kind != "HFREEZE":
+                self.emit(exp.kind, *fields)
+
+    def tick(self):
+        self.emit("TICK", gap=400)
+        est = self.hold.cycle(self.record, 5, 0xFFFF_FFFF, self.integ, tick=True)
+        if est is not None:
+            self.estimate(est, 12)
+
+    def estimate(self, est, gap):
+        self.emit("HOLD", 0, 0, 1, est, self.hold.fill, gap=gap)
+        out = []
+        self.servo.load(est, out, "holdover estimate")
+        self.expected(out)
+
+
+def synthetic_trace(standby_port=False, kp_write=None):
+    """Qualify and select port 0, track, then lose it and ride holdover for two ticks."""
+    w = TraceWriter(kp_write)
+    servo = w.servo
+    for name, value in (("PORT_CTRL[0]", 0x0880_0001), ("PATH_DELAY[0]", 1_500 * NS),
+                        ("KP_ACQ", (12 << 16) | 63292), ("KI_ACQ", (18 << 16) | 34157),
+                        ("KP_TRK", (14 << 16) | 63292), ("KI_TRK", (22 << 16) | 34157),
+                        ("LOCK_COUNT", 3), ("HOLD_CTRL", 5), ("CTRL", 1)):
+        w.cfg(name, value)
+    w.emit("STATE", 0, m.PORT_QUALIFYING)
+    servo.state[0] = m.PORT_QUALIFYING
+    servo.gate.restart(0)
+    w.expected([m.Expected("GREQ", (m.GATE_RESTART, 0, 0), "")])
+    stamp_ns = 2_500
+    for k in range(40):
+        if k == 20:
+            w.emit("STATE", 0, m.PORT_STANDBY)
+            servo.state[0] = m.PORT_STANDBY
+            w.emit("SEL", 0, 0, 0, 0, 0, 1, 0)
+            w.emit("STATE", 0, m.PORT_SELECTED)
+            servo.state[0] = m.PORT_SELECTED
+            out = []
+            servo.commit(0, out)
+            w.expected(out)
+        payload = m.make_time_payload(ns=30_517 * k + 1_000, sec_low=0, seq=k, quality=2)
+        stamp = (0, 30_517 * k + stamp_ns + (k % 3), 0x1234)
+        w.emit("MSG", 0, payload, *stamp, 0, gap=300)
+        out = []
+        servo.time_message(0, m.decode_payload(payload), stamp, out)
+        w.expected(out)
+        w.emit("TE", 1_000 * (k % 5), 0)
+        w.tick()
+    if standby_port:
+        w.emit("STATE", 1, m.PORT_STANDBY)
+
+    # loss of the source
+    w.emit("STATE", 0, m.PORT_FAILED, gap=50)
+    out = []
+    servo.source_lost(out)
+    w.emit("MODE", m.MODE_HOLDOVER, 0, 0, gap=3)
+    w.record = 0
+    w.emit("HLEVEL", 0, 0, 0, gap=0)
+    w.emit("HOLD", 1, 0, 0, 0, w.hold.fill, gap=0)
+    est = w.hold.cycle(0, 5, 0xFFFF_FFFF, w.integ, freeze=True)
+    w.estimate(est, 300)
+    for _ in range(2):
+        w.tick()
+    return w.lines
+
+
+def test_loop_latency_kept_kp():
+    cfg = m.LoopConfig(kp_acq=m.Gain(0xC000, 16), kp_trk=m.Gain(0x3000, 20))
+    t = m.LoopLatency()
+    up, ld, sw = m.LOOP_UPDATE, m.LOOP_LOAD, m.LOOP_SWITCH
+    assert t.request(sw, 1, 0, cfg) == 11                 # after reset, u_last = 0
+    assert t.request(up, 1, 5, cfg) == 13
+    assert t.request(sw, 0, 0, cfg) == 11
+    cfg.kp_acq = m.Gain(0xC001, 16)                        # current set, mantissa
+    assert t.request(sw, 1, 0, cfg) == 14
+    cfg.kp_trk = m.Gain(0x3000, 21)                        # current set, shift
+    assert t.request(sw, 1, 0, cfg) == 14                  # switch to the same set
+    assert t.request(sw, 0, 0, cfg) == 11                  # kept P from that switch
+    cfg.kp_acq = m.Gain(0xC001, 16)                        # rewrite, same value
+    assert t.request(sw, 1, 0, cfg) == 11
+    cfg.kp_acq = m.Gain(1, 1)                              # other set
+    assert t.request(sw, 0, 0, cfg) == 11
+    cfg.kp_acq = m.Gain(2, 1)
+    cfg.kp_acq = m.Gain(1, 1)                              # changed and restored
+    assert t.request(sw, 0, 0, cfg) == 11
+    cfg.kp_acq = m.Gain(2, 2)                              # same gain, other encoding
+    assert t.request(sw, 0, 0, cfg) == 14
+    cfg.kp_acq = m.Gain(7, 2)
+    assert t.request(ld, 0, 0, cfg) == 5                   # load clears the kept P
+    assert t.request(sw, 0, 0, cfg) == 11
+    assert t.request(up, 0, 0, cfg) == 13
+    cfg.kp_acq = m.Gain(9, 2)
+    assert t.request(sw, 0, 0, cfg) == 11                  # u_last = 0
+    assert t.request(up, 0, -3, cfg) == 13
+    cfg.kp_trk = m.Gain(5, 5)                              # other set, then switch to it
+    assert t.request(sw, 1, 0, cfg) == 11
+    t.reset()
+    assert t.request(sw, 0, 0, cfg) == 11
+
+
+def run_checker(lines, *options):
+    import subprocess
+    import tempfile
+    script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "check_trace.py")
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "trace.txt")
+        with open(path, "w", encoding="ascii") as out:
+            out.write("\n".join(lines) + "\n")
+        result = subprocess.run([sys.executable, script, path, "--te-start", "0", *options],
+                                capture_output=True, text=True, check=False)
+    return result.returncode, result.stdout
+
+
+def replace_field(lines, marker, field, delta):
+    index = next(i for i, line in enumerate(lines) if marker in line)
+    words = lines[index].split()
+    words[field] = str(int(words[field]) + delta)
+    return lines[:index] + [" ".join(words)] + lines[index + 1:]
+
+
+def shift_clock(lines, marker, delta):
+    index = next(i for i, line in enumerate(lines) if marker in line)
+    words = lines[index].split()
+    words[0] = str(int(words[0]) + delta)
+    return lines[:index] + [" ".join(words)] + lines[index + 1:]
+
+
+def test_check_trace_accepts_model_trace():
+    lines = synthetic_trace()
+    assert any(" LREQ 0 " in line for line in lines)
+    assert any(" MODE 2 " in line for line in lines)
+    assert sum(" HOLD 0 0 1 " in line for line in lines) == 3
+    code, text = run_checker(lines)
+    assert code == 0, text
+    assert "time error within +/-4000 ps: 1.000000" in text
+    assert "not covered 0" in text
+
+
+def test_check_trace_switch_after_kp_write():
+    lines = synthetic_trace(kp_write=("KP_ACQ", (12 << 16) | 60000))
+    index = next(i for i, line in enumerate(lines) if " LREQ 2 " in line)
+    assert " CFG KP_ACQ " in lines[index - 1]
+    rsp = next(line for line in lines[index:] if " LRSP " in line)
+    assert int(rsp.split()[0]) - int(lines[index].split()[0]) == 14
+    code, text = run_checker(lines)
+    assert code == 0, text
+    code, text = run_checker(shift_clock(lines, rsp, -3))
+    assert code != 0, "a switch after a Kp write answered in 11 cycles passed"
+    plain = synthetic_trace()
+    index = next(i for i, line in enumerate(plain) if " LREQ 2 " in line)
+    rsp = next(line for line in plain[index:] if " LRSP " in line)
+    assert int(rsp.split()[0]) - int(plain[index].split()[0]) == 11
+
+
+def test_check_trace_rejects_faults():
+    lines = synthetic_trace()
+    first_est = next(line for line in lines if " HOLD 0 0 1 " in line)
+    faults = {
+        "changed integrator": replace_field(lines, " LRSP ", 3, 1),
+        "missing response": [line for line in lines if " GRSP " not in line],
+        "unparsed line": lines + ["12 PD 1 2"],
+        "no updates": [line for line in lines if " MSG " not in line and " PD " not in line
+                       and " GREQ 0 " not in line and " GRSP " not in line],
+        "late loop response": shift_clock(lines, " LRSP ", 1),
+        "word not handed over": [line for line in lines if " FREQ " not in line],
+        "holdover sample changed": replace_field(lines, " HSAMP ", 2, 1),
+        "holdover sample missing": [line for line in lines if " HSAMP " not in line],
+        "record level missing": [line for line in lines if " HLEVEL " not in line],
+        "holdover estimate changed": [line if line != first_est else
+                                      " ".join(line.split()[:5] + [str(int(line.split()[5]) + 1),
+                                                                   line.split()[6]])
+                                      for line in lines],
+        "holdover estimate missing": [line for line in lines if line != first_est],
+        "holdover despite a standby port": synthetic_trace(standby_port=True),
+    }
+    for name, faulty in faults.items():
+        code, text = run_checker(faulty)
+        assert code != 0, f"{name} passed: {text}"
+    code, text = run_checker(lines, "--drift-en", "0")
+    assert code != 0, "an estimate with the slope passed as DRIFT_EN = 0"
+
+
+def run_all():
+    tests = [(name, func) for name, func in sorted(globals().items())
+             if name.startswith("test_") and callable(func)]
+    failed = 0
+    for name, func in tests:
+        try:
+            func()
+        except AssertionError as exc:
+            failed += 1
+            print(f"FAILED {name}: {exc!r}")
+    print(f"{len(tests) - failed} passed, {failed} failed")
+    return failed == 0
+
+
+if __name__ == "__main__":
+    sys.exit(0 if run_all() else 1)
