@@ -50,13 +50,20 @@ def run_mutant(row, args):
 
     command = [sys.executable, str(copy / "dv/scripts/run_tests.py"), row["test"],
                f"--sim={args.sim}", f"--random-init={args.random_init}", f"--param={args.param}",
-               "--build", "build/test", "--jobs", "1", "--known", "dv/mutants/none.txt"]
+               "--build", "build/test", "--jobs", "1", "--known", "dv/mutants/none.txt",
+               "--timeout", "600"]
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
     logs = "".join(path.read_text(errors="replace")
                    for path in (copy / "build/test").glob("*.log"))
     if re.search(args.build_error, logs, re.M):
         return row["id"], "NO BUILD", result.stdout
-    if result.returncode != 0 and " failed" in result.stdout and "0 failed" not in result.stdout:
+    # a wall-clock limit is no kill; only the testbench's own cycle watchdog counts
+    if "wall-clock limit of" in logs:
+        return row["id"], "TIMEOUT", result.stdout
+    summary = re.search(r"^(\d+) passed, (\d+) failed$", result.stdout, re.M)
+    if summary is None:
+        return row["id"], "ERROR", result.stdout + result.stderr
+    if int(summary.group(2)) > 0:
         return row["id"], "KILLED", result.stdout
     if result.returncode == 0:
         return row["id"], "SURVIVED", result.stdout
@@ -89,7 +96,7 @@ def main():
             elif verdict != "KILLED":
                 bad += 1
             print(f"{mutant} {verdict}", flush=True)
-            if verdict in ("ERROR", "NO BUILD", "LINE GONE"):
+            if verdict in ("ERROR", "NO BUILD", "LINE GONE", "TIMEOUT"):
                 print(output[-2000:])
     killed = sum(1 for _ in rows) - bad
     print(f"{killed} passed, {bad} failed")

@@ -1,0 +1,143 @@
+#!/usr/bin/env python3
+"""Runs the testbench suites listed on the command line and prints one line per run."""
+
+import argparse
+import concurrent.futures
+import os
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+
+def read_known(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def expand(token, seed, templates):
+    # @random_init=MODULE and @param=NAME=VALUE are simulator-neutral; tools.mk gives the form
+    if token.startswith("@random_init="):
+        module = token.split("=", 1)[1]
+        return shlex.split(templates["random_init"].format(seed=seed, module=module))
+    if token.startswith("@param="):
+        name, value = token.split("=", 1)[1].split("=", 1)
+        return shlex.split(templates["param"].format(name=name, value=value))
+    return [token]
+
+
+def collect(suites, templates):
+    runs = []
+    for suite in suites:
+        suite_dir = ROOT / suite
+        tests = suite_dir / "tests.txt"
+        filelist = suite_dir / "tb.f"
+        if not tests.exists() or not filelist.exists():
+            raise SystemExit(f"suite {suite}: tests.txt or tb.f missing")
+        top = "tb_" + suite_dir.name
+        for number, line in enumerate(tests.read_text().splitlines(), 1):
+            fields = line.split("#", 1)[0].split()
+            if not fields:
+                continue
+            if len(fields) < 2 or not fields[1].isdigit():
+                raise SystemExit(f"{tests}:{number}: expected '<test> <seed> [options]'")
+            name, seed = fields[0], fields[1]
+            extra = []
+            for token in fields[2:]:
+                extra += expand(token, seed, templates)
+            tag = f"{suite_dir.name}/{name}"
+            if any(r["tag"] == tag for r in runs):
+                tag = f"{tag}.{number}"
+            runs.append(
+                {
+                    "tag": tag,
+                    "args": ["-f", str(filelist.relative_to(ROOT)), "--top", top,
+                             "--seed", seed, f"+test={name}"] + extra,
+                }
+            )
+    return runs
+
+
+def run_one(run, sim, build, timeout):
+    log = build / (run["tag"].replace("/", "__") + ".log")
+    log.parent.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    try:
+        result = subprocess.run(
+            sim + run["args"] + [f"+build_dir={build}"],
+            cwd=ROOT,
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            timeout=timeout,
+            text=True,
+            errors="replace",
+        )
+        output, code = result.stdout, result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace") if isinstance(
+            expired.stdout, bytes) else (expired.stdout or "")
+        output += f"\nwall-clock limit of {timeout} s reached\n"
+        code = -1
+    log.write_text(output)
+    lines = output.splitlines()
+    passed = (code == 0 and any(l.strip().startswith("TEST PASSED") for l in lines)
+              and not any("TEST FAILED" in l for l in lines))
+    return run["tag"], passed, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("suites", nargs="+")
+    parser.add_argument("--sim", required=True, help="simulator command line")
+    parser.add_argument("--random-init", required=True, help="template with {seed} {module}")
+    parser.add_argument("--param", required=True, help="template with {name} {value}")
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--known", default="doc/known_issues.txt")
+    args = parser.parse_args()
+
+    templates = {"random_init": args.random_init, "param": args.param}
+    runs = collect(args.suites, templates)
+    if not runs:
+        raise SystemExit("no test runs found")
+    known = read_known(ROOT / args.known)
+    build = (ROOT / args.build).resolve()
+    sim = shlex.split(args.sim)
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, r, sim, build, args.timeout) for r in runs]
+        for future in concurrent.futures.as_completed(futures):
+            tag, ok, seconds, log = future.result()
+            base = tag.split(".")[0]
+            if ok:
+                passed += 1
+                state = "PASS"
+                if base in known:
+                    state = "PASS (listed as a known issue)"
+            elif base in known:
+                known_failed += 1
+                state = f"KNOWN ({known[base]})"
+            else:
+                failed += 1
+                state = "FAIL"
+            print(f"{state:6} {tag} {seconds:7.1f} s  {log.relative_to(ROOT)}", flush=True)
+
+    print(f"known issues failing: {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
