@@ -27,8 +27,20 @@ module dnd_holdover_chk #(
   a_fill_range :
   assert property (@(posedge clk) disable iff (rst) fill <= FILL_W'(RING_DEPTH));
 
+  // A block that closed before the freeze still enters the ring, so the fill may change
+  // while frozen until the first estimate, and not after it
+  logic estimated_q;
+  logic fill_fixed;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) estimated_q <= 1'b0;
+    else if (est_valid) estimated_q <= 1'b1;
+  end
+
+  assign fill_fixed = frozen && (estimated_q || est_valid) && !clear;
+
   a_fill_frozen :
-  assert property (@(posedge clk) disable iff (rst) frozen && !clear |=> $stable(fill));
+  assert property (@(posedge clk) disable iff (rst) fill_fixed |=> $stable(fill));
 
   a_estimate_frozen :
   assert property (@(posedge clk) disable iff (rst) est_valid |-> frozen);

@@ -47,7 +47,7 @@ module dnd_holdover_block #(
   assign last_tick = BLOCK_TICK_W'((1 << block_log2) - 1);
   assign close = tick && (tick_count == last_tick);
   assign take = sample_valid && (count_q != '1);
-  assign closing = close || close1_q || close2_q;
+  assign closing = close || close1_q || close2_q || block_valid;
 
   // Skewed limb sums
   assign sum0 = {1'b0, limb0_q} + {1'b0, take ? sample[LIMB_W-1:0] : LIMB_W'(0)};

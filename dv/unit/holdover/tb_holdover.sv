@@ -438,6 +438,51 @@ module tb_holdover #(
     holdover_ticks(4);
   endtask
 
+  // A freeze while frozen is ignored, also while the first estimate is still pending: the
+  // estimate keeps the sample of the first freeze cycle
+  task automatic test_refreeze();
+    int t;
+    logic signed [INTEG_W-1:0] first_sample;
+    logic signed [INTEG_W-1:0] second_sample;
+    t = 0;
+    configure(7, NO_CAP);
+    record_ramp(3, RAMP_2PPM, 0, 0, t);
+    // The tick that closes the first block, then the freeze on the next cycle, so the
+    // block still enters the ring (n = 1) and the estimate is the captured sample
+    repeat (TICK_SPACING) @(posedge clk);
+    ticks.upd_tick <= 1'b1;
+    tick_in_block++;
+    check(tick_in_block == block_ticks, "closing tick not at the end of the block");
+    ring.push_back(block_sum / block_count);
+    tick_in_block = 0;
+    block_sum = 0.0;
+    block_count = 0;
+    @(posedge clk);
+    ticks.upd_tick <= 1'b0;
+    first_sample = BASE + 64'sd987_654_321_987;
+    second_sample = BASE - 64'sd123_456_789_123;
+    integ = first_sample;
+    hold.sample <= first_sample;
+    freeze(NO_CAP);
+    // Second freeze with another sample while the block and the first estimate are in work
+    repeat (2) @(posedge clk);
+    check(expect_est, "first estimate came before the second freeze");
+    hold.sample <= second_sample;
+    hold.freeze <= 1'b1;
+    @(posedge clk);
+    hold.freeze <= 1'b0;
+    hold.sample <= first_sample;
+    wait_est();
+    check(last_est == first_sample, $sformatf(
+          "estimate %0d after a second freeze, expected the first freeze sample %0d",
+          last_est,
+          first_sample
+          ));
+    check(hold.fill == 1, $sformatf("fill %0d after the refreeze, expected 1", hold.fill));
+    holdover_ticks(2);
+    check(last_est == first_sample, "estimate moved with no slope");
+  endtask
+
   initial begin
     string name;
     csr.hold_cfg = '0;
@@ -459,6 +504,7 @@ module tb_holdover #(
       "clamp": test_clamp();
       "cap": test_cap();
       "reset_mid": test_reset_mid();
+      "refreeze": test_refreeze();
       "nodrift": begin
         test_ramp(7, 36);
         pulse_clear();
