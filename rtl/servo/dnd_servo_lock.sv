@@ -87,8 +87,7 @@ module dnd_servo_lock #(
   // |x| of a step candidate in two segments, compared in whole ns with the step threshold
   always_ff @(posedge clk) begin
     if (abs_lo_en) begin
-      abs_lo <= abs_in[OFS_W-1] ? ABS_LO_W'(~abs_in[SEG_W-1:0]) + 1'b1 :
-          ABS_LO_W'(abs_in[SEG_W-1:0]);
+      abs_lo <= abs_in[OFS_W-1] ? {1'b0, ~abs_in[SEG_W-1:0]} + 1'b1 : ABS_LO_W'(abs_in[SEG_W-1:0]);
     end
     if (abs_hi_en) begin
       magnitude[SEG_W-1:OFS_FRAC_W] <= abs_lo[SEG_W-1:OFS_FRAC_W];

@@ -708,6 +708,35 @@ module tb_servo;
       check(loop_ops[$] == LOOP_UPDATE && loop_values[$] == 0, "loop sees u = 0");
     end
 
+    // Step threshold at its edge on the negative side: a first selection steps only when
+    // floor(|m_B| / 2^16) exceeds step_thr (1000 ns), so one raw unit below 1001 ns does not
+    // step and exactly -1001 ns does
+    if (test == "step_edge") begin
+      master_ahead[2] = -(64'sd1001 * NS_RAW) + 1;
+      master_ahead[1] = -(64'sd1001 * NS_RAW);
+      repeat (2) send_time(2);
+      repeat (2) send_time(1);
+      propose(2);
+      check(commit_count == 1 && csr.mode == MODE_ACQUIRE && csr.src_port == 2,
+            "first selection of port 2");
+      check(steps_taken == 0 && ev_step == 0, "|m_B| of 1000 ns and a fraction does not step");
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b0;
+      repeat (100) @(posedge clk);
+      check(csr.mode == MODE_FREE_RUN && !csr.src_valid, "servo_enable low returns to FREE_RUN");
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b1;
+      propose(1);
+      check(commit_count == 2 && csr.mode == MODE_ACQUIRE && csr.src_port == 1,
+            "first selection of port 1");
+      check(steps_taken == 1 && last_step == normalize(wrap(master_ahead[1])),
+            "|m_B| of exactly 1001 ns steps by m_B");
+      check(gate_ops[$] == GATE_ADJUST && gate_values[$] == wrap(master_ahead[1]),
+            "trackers adjusted by the step");
+      send_time(1);
+      check(pd_e == 0, "e is zero after the step");
+    end
+
     if (test == "holdover") begin
       acquire_and_lock();
       master_ahead[2] = 700 * NS_RAW;
