@@ -58,13 +58,20 @@ module dnd_merge_queue_chk
   )))
   else $error("merge queue: output changed or dropped while held");
 
+  logic reset_q;
+
+  always_ff @(posedge clk) begin
+    reset_q <= rst;
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     a_bound :
     assert property (@(posedge clk) disable iff (rst) count[port] <= COUNT_W'(FIFO_DEPTH))
     else $error("merge queue: port %0d holds more than %0d", port, FIFO_DEPTH);
 
+    // Ready is gated by reset itself, so the edge on which reset falls is left out
     a_ready_is_not_full :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || reset_q)
         rx_ready[port] == (count[port] != COUNT_W'(FIFO_DEPTH)))
     else $error("merge queue: port %0d ready does not follow its occupancy", port);
 
