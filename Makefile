@@ -40,7 +40,9 @@ test: model-selftest
 	  --build $(BUILD)/test --jobs $(JOBS)
 
 model-selftest:
-	@if [ -d dv/model ]; then cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider . ; fi
+	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider .
+	cd dv/model && $(PYTHON) check_bandwidth.py
+	cd dv/model && $(PYTHON) dnd_float_model.py
 
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for build in $(BUILDS); do \

@@ -19,6 +19,16 @@ FIELD_COUNTS = {
 # kinds whose every occurrence the model predicts; one it did not expect is a mismatch
 PREDICTED = {"PD", "GREQ", "GRSP", "LREQ", "LRSP", "STEP", "HSAMP"}
 
+# Replay order of the events of one clock (see trace_format.rst, "Events of one clock"):
+# responses and transfers that finish earlier requests come before new requests, the
+# selector and mode lines before the next message, and estimates after it.
+REPLAY_ORDER = ("CFG", "TICK", "BUS_STEP", "PD", "GRSP", "LRSP", "FREQ", "STEP", "GREQ",
+                "LREQ", "SEL", "STATE", "MODE", "HLEVEL", "HSAMP", "MSG", "HOLD", "TE")
+REPLAY_RANK = {kind: rank for rank, kind in enumerate(REPLAY_ORDER)}
+
+# TE is the time error modulo 16 s, in ps
+TE_SPAN_PS = 16 * 10**12
+
 # request to response, in cycles; loop filter figures per request from m.LoopLatency
 GATE_LATENCY = {m.GATE_SAMPLE: 11, m.GATE_RESTART: 1, m.GATE_ADJUST: 14}
 
@@ -35,7 +45,21 @@ class TraceError(Exception):
     pass
 
 
-def parse(line, number):
+def unused_fields(kind, fields):
+    """Indices of the fields that carry no value for this event (written as 0)."""
+    if kind == "GREQ":
+        return {m.GATE_RESTART: (2,), m.GATE_ADJUST: (1,)}.get(fields[0], ())
+    if kind == "LREQ":
+        return {m.LOOP_UPDATE: (3,), m.LOOP_LOAD: (1, 2), m.LOOP_SWITCH: (2, 3)}.get(fields[0], ())
+    if kind == "HOLD":
+        return () if fields[2] else (3,)
+    if kind == "SEL":
+        return () if fields[0] else (1, 2, 3, 4)
+    return ()
+
+
+def parse(line, number, notes=None):
+    """Parse one line. An undriven unused field written as x is taken as 0 and noted."""
     words = line.split()
     if len(words) < 2:
         raise TraceError(f"line {number}: too short")
@@ -48,9 +72,22 @@ def parse(line, number):
         clock = int(words[0])
         if kind == "CFG":
             return clock, kind, (words[2], int(words[3]))
-        return clock, kind, tuple(int(w) for w in words[2:])
+        fields = tuple(None if w.lower() == "x" else int(w) for w in words[2:])
     except ValueError as exc:
         raise TraceError(f"line {number}: {exc}") from exc
+    undriven = [index for index, value in enumerate(fields) if value is None]
+    if undriven:
+        if 0 in undriven or (kind == "HOLD" and 2 in undriven) or (kind == "SEL" and 0 in undriven):
+            raise TraceError(f"line {number}: undriven field in {kind}")
+        unused = unused_fields(kind, fields)
+        used = [index for index in undriven if index not in unused]
+        if used:
+            raise TraceError(f"line {number}: {kind} field {used[0]} undriven")
+        if notes is not None:
+            notes.append(f"line {number}: {kind} unused field {undriven[0]} written as x, "
+                         f"not 0")
+        fields = tuple(0 if value is None else value for value in fields)
+    return clock, kind, fields
 
 
 class Checker:
@@ -69,6 +106,9 @@ class Checker:
         self.loop_timing = m.LoopLatency()
         self.gate_request = None
         self.commit_pending = False
+        self.commit_clock = None
+        self.mode_waiting = []
+        self.pending = []
         self.source_failed = None
         self.source_fail_clock = None
         self.loaded_free = self.servo.regs.free_freq()
@@ -128,6 +168,9 @@ class Checker:
         for exp in self.expected:
             if (not final and exp.kind == "STEP" and exp.why == "software step"
                     and self.clock - exp.clock <= STEP_RACE_CYCLES):
+                carried.append(exp)
+            elif not final and exp.clock == self.clock:
+                # raised in the clock of the queue transfer: due at the next boundary
                 carried.append(exp)
             elif exp.required:
                 self.mismatch(f"missing {exp.kind} {exp.fields} ({exp.why}) for the message "
@@ -310,6 +353,7 @@ class Checker:
             self.take("SEL", fields)
         if commit:
             self.commit_pending = True
+            self.commit_clock = self.clock
 
     def on_state(self, fields):
         port, state = fields
@@ -326,6 +370,8 @@ class Checker:
                 servo.src = self.source_failed
                 self.source_failed = None
             servo.commit(port, self.expected)
+            self.commit_clock = None
+            self.replay_modes()
         elif port == servo.src and state != m.PORT_SELECTED:
             if state in (m.PORT_FAILED, m.PORT_DISABLED):
                 self.source_failed = port
@@ -333,6 +379,21 @@ class Checker:
                 servo.src = None
 
     def on_mode(self, fields):
+        if self.commit_clock is not None:
+            # mode and source of a commit may change a clock before the port states do
+            self.mode_waiting.append((self.line, self.check_mode, fields))
+            return
+        self.check_mode(fields)
+
+    def replay_modes(self):
+        """Check the MODE and holdover lines held back until the commit was applied."""
+        waiting, self.mode_waiting = self.mode_waiting, []
+        line = self.line
+        for self.line, check, fields in waiting:
+            check(fields)
+        self.line = line
+
+    def check_mode(self, fields):
         servo = self.servo
         if fields[0] == m.MODE_HOLDOVER and self.source_failed is not None:
             # a proposal seen in the cycle after the failure wins over holdover
@@ -366,6 +427,18 @@ class Checker:
                 self.servo.load(est, self.expected, "holdover estimate")
         if clear:
             events["clear"] = True
+        if freeze:
+            events["freeze"] = True
+        if clear or freeze:
+            if self.commit_clock is not None:
+                # a clear of the commit clock is matched once the commit is applied
+                self.mode_waiting.append((self.line, self.match_hold, fields))
+            else:
+                self.match_hold(fields)
+
+    def match_hold(self, fields):
+        freeze, clear = fields[:2]
+        if clear:
             index = self.find("HCLEAR")
             if index is None:
                 self.uncovered(f"HOLD clear {fields}")
@@ -373,7 +446,6 @@ class Checker:
                 del self.expected[index]
                 self.matches += 1
         if freeze:
-            events["freeze"] = True
             index = self.find("HFREEZE")
             if index is None:
                 self.uncovered(f"HOLD freeze {fields}")
@@ -425,10 +497,30 @@ class Checker:
             want = self.estimates.pop(0)
             self.mismatch(f"holdover estimate {want[0]} not given by clock {want[2]}")
 
-    def feed(self, clock, kind, fields):
+    def feed(self, clock, kind, fields, line=0):
+        """Collect the events of one clock; replay them when the clock is complete."""
         if self.clock is not None and clock != self.clock:
-            self.end_cycle()
+            self.flush()
+            if clock < self.clock:
+                self.line = line
+                self.mismatch(f"clock {clock} after clock {self.clock}: a reset restarts the "
+                              f"trace file")
         self.clock = clock
+        self.pending.append((line, kind, fields))
+
+    def flush(self):
+        events = sorted(self.pending, key=lambda event: REPLAY_RANK[event[1]])
+        self.pending = []
+        for self.line, kind, fields in events:
+            self.dispatch(kind, fields)
+            self.stamp()
+        if self.commit_clock is not None and self.commit_clock < self.clock:
+            # no port state followed the commit within a clock
+            self.commit_clock = None
+            self.replay_modes()
+        self.end_cycle()
+
+    def dispatch(self, kind, fields):
         handlers = {
             "BUS_STEP": self.on_bus_step, "MSG": self.on_msg, "GREQ": self.on_greq,
             "GRSP": self.on_grsp, "LREQ": self.on_lreq, "LRSP": self.on_lrsp,
@@ -446,18 +538,21 @@ class Checker:
             self.take(kind, fields)
         else:
             handlers[kind](fields)
-        self.stamp()
 
     def finish(self):
         if self.clock is not None:
-            self.end_cycle()
+            self.flush()
+        if self.commit_clock is not None:
+            self.commit_clock = None
+            self.replay_modes()
         for want in self.estimates:
             self.uncovered(f"holdover estimate {want[0]} due by clock {want[2]} after the end")
         self.close_segment(final=True)
 
 
 def te_share(te, start, count, limit_ps):
-    errors = np.array([value for value, _ in te], dtype=np.int64)
+    half = TE_SPAN_PS // 2
+    errors = np.array([(value + half) % TE_SPAN_PS - half for value, _ in te], dtype=np.int64)
     window = errors[start:start + count] if count else errors[start:]
     return m.time_error_share(window, limit_ps), len(window)
 
@@ -479,30 +574,33 @@ def main():
 
     checker = Checker(args.max_report, bool(args.drift_en))
     unparsed = []
+    notes = []
     with open(args.trace, encoding="ascii") as trace:
         for number, line in enumerate(trace, 1):
             if not line.strip():
                 continue
             checker.line = number
             try:
-                clock, kind, fields = parse(line, number)
+                clock, kind, fields = parse(line, number, notes)
             except TraceError as exc:
                 unparsed.append(str(exc))
                 continue
-            checker.feed(clock, kind, fields)
+            checker.feed(clock, kind, fields, number)
     checker.finish()
 
     print(f"updates {checker.updates}, matches {checker.matches}, "
           f"mismatches {len(checker.mismatches)}, not covered {len(checker.not_covered)}, "
-          f"unparsed {len(unparsed)}")
+          f"unparsed {len(unparsed)}, format {len(notes)}")
     for text in unparsed[:args.max_report]:
         print(f"UNPARSED {text}")
+    for text in notes[:args.max_report]:
+        print(f"FORMAT {text}")
     for text in checker.mismatches[:args.max_report]:
         print(f"MISMATCH {text}")
     for text in checker.not_covered[:args.max_report]:
         print(f"NOT COVERED {text}")
 
-    failed = bool(unparsed or checker.mismatches or checker.updates == 0)
+    failed = bool(unparsed or notes or checker.mismatches or checker.updates == 0)
     if checker.updates == 0:
         print("FAILED: the trace has no updates")
     if args.te_start is not None:

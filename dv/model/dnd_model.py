@@ -741,7 +741,12 @@ class Servo:
         if res.real_step:
             if self.exceeds_step_threshold(pd.e_pbo):
                 self.request_step(step_from_raw(pd.e_pbo), out, "real step")
-            self.set_mode(MODE_ACQUIRE, out, "real step")
+            if self.mode == MODE_TRACK:
+                # handled as a lock loss: memory cleared, acquisition gains without a bump
+                out.append(Expected("HCLEAR", (), "real step in TRACK"))
+                self.switch(MODE_ACQUIRE, out, "real step in TRACK")
+            else:
+                self.set_mode(MODE_ACQUIRE, out, "real step")
             return
         if not res.accept:
             return

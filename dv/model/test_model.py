@@ -539,6 +539,131 @@ def test_check_trace_rejects_faults():
     assert code != 0, "an estimate with the slope passed as DRIFT_EN = 0"
 
 
+def move_line(lines, index, clock, before):
+    """Move line index to the given clock, placed just ahead of the line text before."""
+    words = lines[index].split()
+    words[0] = str(clock)
+    moved = " ".join(words)
+    rest = lines[:index] + lines[index + 1:]
+    target = rest.index(before)
+    return rest[:target] + [moved] + rest[target:]
+
+
+def set_field(lines, index, field, value):
+    words = lines[index].split()
+    words[field] = str(value)
+    return lines[:index] + [" ".join(words)] + lines[index + 1:]
+
+
+def clock_of(line):
+    return int(line.split()[0])
+
+
+def commit_in_one_clock(lines):
+    """The first-selection MODE line written in the clock of the commit, its port state a
+    clock later, as the table orders lines of one clock."""
+    commit = next(i for i, line in enumerate(lines) if " SEL " in line and line.endswith(" 1 0"))
+    selected = next(i for i in range(commit, len(lines)) if " STATE 0 3" in lines[i])
+    lines = set_field(lines, selected, 0, clock_of(lines[commit]) + 1)
+    mode = next(i for i in range(selected, len(lines)) if " MODE 1 " in lines[i])
+    return move_line(lines, mode, clock_of(lines[commit]), lines[selected])
+
+
+def switch_with_word(lines, clocks_early=0):
+    """The switch requested in the clock in which the counter takes the update's word."""
+    index = next(i for i, line in enumerate(lines) if " LREQ 2 " in line)
+    word = max(i for i in range(index) if " FREQ " in lines[i])
+    rsp = next(i for i in range(index, len(lines)) if " LRSP " in lines[i])
+    delta = clock_of(lines[word]) - clocks_early - clock_of(lines[index])
+    lines = set_field(lines, rsp, 0, clock_of(lines[rsp]) + delta)
+    return move_line(lines, index, clock_of(lines[word]) - clocks_early, lines[word])
+
+
+def message_with_last_sel(lines, sel_port=None):
+    """A queue transfer in the clock of the previous message's selector update."""
+    msgs = [i for i, line in enumerate(lines) if " MSG " in line]
+    index = msgs[5]
+    sel = max(i for i in range(index) if " SEL 1 " in lines[i])
+    if sel_port is not None:
+        lines = set_field(lines, sel, 3, sel_port)
+    return move_line(lines, index, clock_of(lines[sel]), lines[sel])
+
+
+def test_check_trace_events_of_one_clock():
+    lines = synthetic_trace()
+    variants = {
+        "MODE in the commit clock": commit_in_one_clock(lines),
+        "switch with the word transfer": switch_with_word(lines),
+        "message with the last selector update": message_with_last_sel(lines),
+    }
+    variants["all three"] = message_with_last_sel(switch_with_word(commit_in_one_clock(lines)))
+    for name, variant in variants.items():
+        assert variant != lines, name
+        code, text = run_checker(variant)
+        assert code == 0, f"{name}: {text}"
+        assert "not covered 0" in text, f"{name}: {text}"
+    committed = commit_in_one_clock(lines)
+    mode = next(i for i, line in enumerate(committed) if " MODE 1 " in line)
+    faults = {
+        "wrong source in the commit clock": set_field(committed, mode, 4, 1),
+        "wrong mode in the commit clock": set_field(committed, mode, 2, m.MODE_TRACK),
+        "switch a clock before the word": switch_with_word(lines, clocks_early=1),
+        "wrong port on the selector update": message_with_last_sel(lines, sel_port=1),
+    }
+    for name, faulty in faults.items():
+        code, text = run_checker(faulty)
+        assert code != 0, f"{name} passed: {text}"
+
+
+def test_check_trace_undriven_fields():
+    lines = synthetic_trace()
+    restart = next(i for i, line in enumerate(lines) if " GREQ 1 " in line)
+    code, text = run_checker(set_field(lines, restart, 4, "x"))
+    assert code != 0 and "FORMAT" in text and "unparsed 0" in text, text
+    rsp = next(i for i, line in enumerate(lines) if " LRSP " in line)
+    code, text = run_checker(set_field(lines, rsp, 3, "x"))
+    assert code != 0 and "unparsed 1" in text, text
+
+
+def test_check_trace_restarted_file_and_te_modulo():
+    lines = synthetic_trace()
+    code, text = run_checker(lines + ["5 TICK"])
+    assert code != 0, "a clock running backwards passed"
+    te = [i for i, line in enumerate(lines) if " TE " in line]
+    wrapped = set_field(lines, te[0], 2, 16 * 10**12 + 1000)
+    wrapped = set_field(wrapped, te[1], 2, -16 * 10**12 - 1000)
+    code, text = run_checker(wrapped)
+    assert code == 0 and "4000 ps: 1.000000" in text, text
+
+
+def test_real_step_in_track_is_a_lock_loss():
+    for mode in (m.MODE_ACQUIRE, m.MODE_TRACK):
+        servo = m.Servo()
+        servo.src = 0
+        servo.state[0] = m.PORT_SELECTED
+        servo.mode = mode
+        servo.loop.update(5_000, mode == m.MODE_TRACK)
+        reference = m.LoopFilter(servo.loop.cfg)
+        reference.update(5_000, mode == m.MODE_TRACK)
+        servo.gate.sample = lambda port, e: m.GateResult(False, True, True)
+        payload = m.make_time_payload(ns=0, sec_low=0)
+        out = []
+        servo.time_message(0, m.decode_payload(payload), (0, 2_000_000, 0), out)
+        kinds = [exp.kind for exp in out]
+        assert servo.mode == m.MODE_ACQUIRE and "STEP" in kinds
+        assert kinds.index("STEP") < kinds.index("MODE")
+        if mode == m.MODE_ACQUIRE:
+            assert "LREQ" not in kinds and "HCLEAR" not in kinds
+            continue
+        assert "HCLEAR" in kinds and "HSAMP" not in kinds
+        lreq = next(exp for exp in out if exp.kind == "LREQ")
+        assert lreq.fields[:2] == (m.LOOP_SWITCH, 0)
+        want = reference.switch(False)
+        lrsp = next(exp for exp in out if exp.kind == "LRSP")
+        assert lrsp.fields == (want.freq, want.integ, int(want.clamp_hi), int(want.clamp_lo))
+        assert next(exp for exp in out if exp.kind == "MODE").fields[0] == m.MODE_ACQUIRE
+
+
 def run_all():
     tests = [(name, func) for name, func in sorted(globals().items())
              if name.startswith("test_") and callable(func)]

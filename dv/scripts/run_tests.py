@@ -53,8 +53,14 @@ def collect(suites, templates):
                 raise SystemExit(f"{tests}:{number}: expected '<test> <seed> [options]'")
             name, seed = fields[0], fields[1]
             extra = []
+            check = None
             for token in fields[2:]:
-                extra += expand(token, seed, templates)
+                # @check_trace[=OPTION,...]: replay the run's trace through the reference model
+                if token.startswith("@check_trace"):
+                    options = token.partition("=")[2]
+                    check = [option for option in options.split(",") if option]
+                else:
+                    extra += expand(token, seed, templates)
             tag = f"{suite_dir.name}/{name}"
             if any(r["tag"] == tag for r in runs):
                 tag = f"{tag}.{number}"
@@ -63,6 +69,7 @@ def collect(suites, templates):
                     "tag": tag,
                     "args": ["-f", str(filelist.relative_to(ROOT)), "--top", top,
                              "--seed", seed, f"+test={name}"] + extra,
+                    "check": check,
                 }
             )
     return runs
@@ -72,9 +79,11 @@ def run_one(run, sim, build, timeout):
     log = build / (run["tag"].replace("/", "__") + ".log")
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.time()
+    trace = log.with_suffix(".trace")
+    trace_args = [f"+trace={trace}"] if run["check"] is not None else []
     try:
         result = subprocess.run(
-            sim + run["args"] + [f"+build_dir={build}"],
+            sim + run["args"] + trace_args + [f"+build_dir={build}"],
             cwd=ROOT,
             stdout=subprocess.PIPE,
             stderr=subprocess.STDOUT,
@@ -88,10 +97,17 @@ def run_one(run, sim, build, timeout):
             expired.stdout, bytes) else (expired.stdout or "")
         output += f"\nwall-clock limit of {timeout} s reached\n"
         code = -1
-    log.write_text(output)
     lines = output.splitlines()
     passed = (code == 0 and any(l.strip().startswith("TEST PASSED") for l in lines)
               and not any("TEST FAILED" in l for l in lines))
+    if passed and run["check"] is not None:
+        checker = subprocess.run(
+            [sys.executable, str(ROOT / "dv/model/check_trace.py"), str(trace)] + run["check"],
+            cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+            errors="replace")
+        output += "\nreference model on the trace:\n" + checker.stdout
+        passed = checker.returncode == 0
+    log.write_text(output)
     return run["tag"], passed, time.time() - start, log
 
 
