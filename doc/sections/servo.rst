@@ -44,7 +44,10 @@ Message handling
    * a real step found by the tracker is handled at once: if floor(|e_pbo| / 2^16)
      exceeds the step threshold, a step of e_pbo is requested at the boundary right after
      this message, ahead of every other boundary action (see Steps), otherwise the loop
-     slews. Either way the mode becomes ACQUIRE. The sample does not reach the loop.
+     slews. Either way the mode becomes ACQUIRE. The sample does not reach the loop. From
+     TRACK this is handled as a lock loss: the lock_lost event pulses, the holdover
+     memory is cleared and the gain set is switched to acquisition without a bump
+     (LOOP_SWITCH).
    * an accepted sample updates the loop with u and the gains of the current mode, and
      the new frequency word is handed to the counter. The lock counter then runs: in
      ACQUIRE, |u| below the lock threshold adds one to a run and anything else clears

@@ -1,0 +1,122 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only the
+requirements and the plan and worked concrete cases through it. A second reading of the
+plan and the requirements added rows 11 to 14, and the protocol models added row 15.
+Every row held for the plan and was fixed there. The last column names the test that
+covers the row now; a test is given as suite/test of make test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1. A step or frequency word accepted a few cycles before a grid event is still
+       inside the counter pipeline when the lock is granted, so the broadcast carries
+       a time off by the step, and timestamps of those cycles carry the new epoch with
+       the old time.
+     - data corruption
+     - The counter stops accepting under a lock request and grants only D cycles after
+       the last accept. Frequency word and epoch are published aligned with the bus.
+     - time_counter/lock (a word, a step or both accepted 0 to 8 cycles before the
+       request, prediction checked at every cycle of the lock), and every committed
+       broadcast of the top-level tests checked against the bus at its launch cycle.
+       No formal proof yet.
+   * - 2. The phase error was saturated at ±2.1 s while steps were applied to medians
+       and PBO in full. A first acquisition 5.4 s away modulo 16 s, or a -37 s
+       software step, leaves the loop open while the mode reads TRACK.
+     - data corruption
+     - e, the medians and PBO16 are offsets modulo 16 s and steps are reduced modulo
+       16 s. Only the loop input u is saturated.
+     - servo/first_step (1.7e9 s, 5.4 s offset), servo/sw_step (-36.75 s and +37 s),
+       outlier_gate/wrap, top/first_acquire (1.9e9 s, 5.65 s ahead modulo 16 s),
+       top/soft_step (-37 s while tracking)
+   * - 3. After a switchover to a standby 1 µs ahead, its full-seconds message
+       launched 20 ns after its second arrives while our seconds still read the
+       previous one, and the seconds check steps +1 s.
+     - data corruption
+     - The check compares the carried seconds with our estimate of the master's launch
+       time and acts only on a whole multiple of 16 s seen twice in a row.
+     - servo/seconds (mismatches at the rounding boundary, single mismatches, two
+       agreeing ones)
+   * - 4. A software step lands at the counter while the servo is between reading and
+       writing a tracker record, so the write-back loses the adjustment.
+     - data corruption
+     - The servo is the only step source and takes software steps at a message
+       boundary. It takes no message until the new epoch is on the bus.
+     - servo/sw_step, servo/stall (step_ready held low with the queue closed)
+   * - 5. After a switchover with PBO = 1 µs the master steps 5 µs. Stepping by e
+       overshoots by 1 µs.
+     - missed requirement
+     - Steps are e - PBO, unsaturated and modulo 16 s.
+     - top/failover (failover to a standby 1 µs ahead, then a 5 µs step of its master:
+       our time ends 5 µs ahead of the first master within 20 ns), servo/real_step
+   * - 6. The holdover estimate bypassed the integrator and the clamp, so a steep drift
+       passed 200 ppm and leaving holdover stepped the frequency.
+     - missed requirement
+     - The estimate is loaded into the integrator with P = 0 through the clamp, the
+       slope stops at the clamp and is capped, and leaving holdover continues from it.
+     - holdover/clamp, holdover/cap, loop_filter/load, servo/holdover, top/holdover
+   * - 7. After a +1.9e9 s step the time-based update tick fired every cycle and every
+       port was declared lost. A -1 s step stopped it for a second.
+     - hang
+     - The update-interval tick counts cycles. PPS, tick and grid are re-seeded after
+       each step, and events inside the re-seed are skipped.
+     - time_counter/row7 (+1.9e9 s, -1 s and -37 s steps), top/first_acquire
+   * - 8. The holdover ring kept blocks from before a gap, and blocks closed on counts
+       stretched with drops, so the fit gained a false slope.
+     - missed requirement
+     - Blocks close on update-interval ticks, the ring is frozen in HOLDOVER and cleared
+       on leaving it and on falling from TRACK to ACQUIRE.
+     - holdover/clear_refill (second holdover eight blocks later), holdover/short
+       (holdover entered with fewer than two blocks), top/holdover_acquire (holdover
+       entered during acquisition), top/holdover (2 ppm/s ramp, 8,192-update window)
+   * - 9. The sequence window never resynchronized after a long outage, a master restart
+       or one corrupted far-ahead sequence, and the selected port was declared lost.
+     - missed requirement
+     - The window moves directly only up to 64 ahead, a larger jump is a candidate
+       confirmed by the next message, and the window clears on QUALIFYING and on a new
+       master identity.
+     - ingress/review_outage, ingress/review_restart, ingress/review_far_once
+   * - 10. Building a regenerated message takes about 8 cycles, so a lead of 8 would
+       withdraw every offer.
+     - minor
+     - The lead is 16 to 64 cycles.
+     - regenerator/lead_min, regenerator/lead_range
+   * - 11. With a one-token-per-tick bucket, a healthy master at +40 ppm plus the
+       full-seconds message drains the bucket in about 3.5 s and the port fails as
+       babbling.
+     - missed requirement
+     - Each update-interval tick refills the bucket to its full depth, and depths below
+       4 act as 4.
+     - ingress/rate_slip (400 ppm and 40 ppm masters with full-seconds messages and
+       duplicates at depth 4 and 8, and a real flood that must be limited)
+   * - 12. Two similar delayed messages form a run of two that no later sample can
+       replace, so a real master step is never recognized and the port is declared
+       lost.
+     - data corruption
+     - Two rejected samples in a row that miss the anchor restart the run, and a step
+       moves every anchor with the medians.
+     - outlier_gate/misses, outlier_gate/runs, outlier_gate/adjust, top/step_burst (a
+       5 µs step inside a burst of delayed messages)
+   * - 13. A software step of more than 8 s leaves PBO short by a multiple of 16 s, and
+       the seconds check undoes that part of the step.
+     - data corruption
+     - PBO is kept at full seconds width and the software step is subtracted from it
+       whole. The seconds estimate uses this PBO.
+     - servo/sw_step (+37 s and -36.75 s, then full-seconds messages), top/soft_step
+   * - 14. A holdover block that closes with no update divides zero by zero and puts a
+       bogus mean into the fit.
+     - data corruption
+     - A block with a count of zero takes the current integrator as its mean.
+     - holdover/zero_count
+   * - 15. A link that answers an offer one cycle after it saw it can launch a
+       broadcast that the regenerator has counted as refused.
+     - minor
+     - Answers count only in a cycle with tx_valid high, the last open cycle is L - 1,
+       and a link must answer in the cycle it sees the offer.
+     - make model (offer model with a late link), regenerator/late_answer
