@@ -25,5 +25,6 @@ bind dnd_servo dnd_servo_chk u_servo_chk (
     .record      (hold.record),
     .sample_valid(hold.sample_valid),
     .freeze      (hold.freeze),
-    .clear       (hold.clear)
+    .clear       (hold.clear),
+    .pbo         (csr.pbo)
 );

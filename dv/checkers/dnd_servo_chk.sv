@@ -25,7 +25,8 @@ module dnd_servo_chk (
     input logic record,
     input logic sample_valid,
     input logic freeze,
-    input logic clear
+    input logic clear,
+    input dnd_pkg::pbo_t pbo
 );
   import dnd_pkg::*;
 
@@ -105,6 +106,11 @@ module dnd_servo_chk (
   assert property (@(posedge clk) disable iff (rst) in_message |-> message_cycles <= SERVICE_LIMIT);
 
   // Selector commands
+  // Build-out, software steps and clears are boundary actions, never inside a message
+  a_pbo_at_boundary :
+  assert property (@(posedge clk) disable iff (rst) in_message |-> $stable(pbo))
+  else $error("servo: PBO changed while a message was in flight");
+
   a_commit_proposed :
   assert property (@(posedge clk) disable iff (rst) commit |-> prop_valid);
 
