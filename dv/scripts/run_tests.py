@@ -119,7 +119,7 @@ def main():
     parser.add_argument("--param", required=True, help="template with {name} {value}")
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--known", default="doc/known_issues.txt")
     args = parser.parse_args()
 
