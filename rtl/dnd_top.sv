@@ -67,12 +67,16 @@ module dnd_top #(
   dnd_tick_if        ticks ();
   dnd_rx_if          rx_path[NUM_PORTS] ();
   dnd_queue_if       queue ();
-  dnd_sel_if         sel ();
+  dnd_sel_if #(
+      .NUM_PORTS(NUM_PORTS)
+  ) sel ();
   dnd_pd_if          pd ();
   dnd_gate_if        gate ();
   dnd_loop_if        loop ();
   dnd_hold_if        hold ();
-  dnd_csr_if         csr ();
+  dnd_csr_if #(
+      .NUM_PORTS(NUM_PORTS)
+  ) csr ();
 
   // Reset
   dnd_reset_sync u_reset_sync (
@@ -128,7 +132,9 @@ module dnd_top #(
     );
   end
 
-  dnd_merge_queue u_merge_queue (
+  dnd_merge_queue #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_merge_queue (
       .clk(clk),
       .rst(rst),
       .bus(time_bus.user),
@@ -137,7 +143,9 @@ module dnd_top #(
   );
 
   // Servo and its units
-  dnd_servo u_servo (
+  dnd_servo #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_servo (
       .clk  (clk),
       .rst  (rst),
       .bus  (time_bus.user),
@@ -158,7 +166,9 @@ module dnd_top #(
       .pd (pd.detector)
   );
 
-  dnd_outlier_gate u_outlier_gate (
+  dnd_outlier_gate #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_outlier_gate (
       .clk (clk),
       .rst (rst),
       .gate(gate.gate),
@@ -182,7 +192,9 @@ module dnd_top #(
       .csr  (csr.holdover)
   );
 
-  dnd_source_select u_source_select (
+  dnd_source_select #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_source_select (
       .clk  (clk),
       .rst  (rst),
       .ticks(ticks.user),
@@ -192,7 +204,9 @@ module dnd_top #(
 
   // Regenerator, or idle transmit ports
   if (REGEN_EN) begin : g_regen
-    dnd_regenerator u_regenerator (
+    dnd_regenerator #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_regenerator (
         .clk       (clk),
         .rst       (rst),
         .bus       (time_bus.user),
@@ -234,6 +248,7 @@ module dnd_top #(
 
   // Registers
   dnd_regs #(
+      .NUM_PORTS (NUM_PORTS),
       .DRIFT_EN  (DRIFT_EN),
       .REGEN_EN  (REGEN_EN),
       .AXI_ADDR_W(AXI_ADDR_W)

@@ -1,5 +1,7 @@
 // Configuration from the register block and status and events back to it
-interface dnd_csr_if;
+interface dnd_csr_if #(
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+);
   import dnd_pkg::*;
 
   // Configuration

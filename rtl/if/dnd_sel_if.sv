@@ -1,6 +1,8 @@
 // Source selection: per-message bookkeeping from the servo, proposals and port states
 // from the selector, babbling flags from and window clears to the ingress ports
-interface dnd_sel_if;
+interface dnd_sel_if #(
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+);
   import dnd_pkg::*;
 
   // Servo to selector

@@ -5,7 +5,12 @@
 // after the last pop, so it is always the oldest message in the queue.
 module dnd_merge_queue
   import dnd_pkg::*;
-(
+#(
+    // The build's own port count overrides the package's shipped count on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic                clk,
     input logic                rst,
           dnd_time_bus_if.user bus,

@@ -7,6 +7,10 @@ module dnd_regs
   import dnd_pkg::*;
   import dnd_regs_pkg::*;
 #(
+    // The build's own port count overrides the package's shipped count on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
+    /* verilator lint_on VARHIDDEN */
     parameter bit DRIFT_EN   = 1'b1,
     parameter bit REGEN_EN   = 1'b1,
     parameter int AXI_ADDR_W = 12,
@@ -161,6 +165,7 @@ module dnd_regs
   assign step_busy = step_req || csr.sw_step_busy;
 
   dnd_regs_write #(
+      .NUM_PORTS (NUM_PORTS),
       .AXI_ADDR_W(AXI_ADDR_W)
   ) u_write (
       .clk            (clk),
@@ -384,6 +389,7 @@ module dnd_regs
 
   // Read side
   dnd_regs_read #(
+      .NUM_PORTS (NUM_PORTS),
       .DRIFT_EN  (DRIFT_EN),
       .REGEN_EN  (REGEN_EN),
       .AXI_ADDR_W(AXI_ADDR_W),

@@ -6,6 +6,10 @@ module dnd_regs_read
   import dnd_pkg::*;
   import dnd_regs_pkg::*;
 #(
+    // The build's own port count overrides the package's shipped count on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
+    /* verilator lint_on VARHIDDEN */
     parameter bit DRIFT_EN   = 1'b1,
     parameter bit REGEN_EN   = 1'b1,
     parameter int AXI_ADDR_W = 12,

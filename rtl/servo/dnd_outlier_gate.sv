@@ -3,7 +3,9 @@
 // reads the record, judges the sample and writes the record back. GATE_ADJUST streams
 // the eight records through the first four stages, and GATE_RESTART only clears the
 // control state, so it is answered on the next cycle.
-module dnd_outlier_gate (
+module dnd_outlier_gate #(
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+) (
     input logic clk,
     input logic rst,
     dnd_gate_if.gate gate,

@@ -3,7 +3,9 @@
 // source, the loop filter and the counter. Between two messages we run at most one
 // boundary action (a step, a build-out, a mode change, a frequency load) and look again,
 // so every change to the loop as a whole happens in one order.
-module dnd_servo (
+module dnd_servo #(
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+) (
     input logic clk,
     input logic rst,
     dnd_time_bus_if.user bus,
@@ -143,7 +145,9 @@ module dnd_servo (
   logic signed [INTEG_W-1:0] est_q;
   logic signed [INTEG_W-1:0] free_load;
 
-  dnd_servo_boundary u_boundary (
+  dnd_servo_boundary #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_boundary (
       .clk               (clk),
       .rst               (rst),
       .idle              (state == ST_IDLE),

@@ -3,7 +3,9 @@
 // failed source) and name the action the sequencer runs next, in priority order. The
 // sequencer runs it while idle, and we retire the request in the same cycle. We also form
 // the free-run word as an integrator value, (free_freq - F_nom) * 2^32 saturated.
-module dnd_servo_boundary (
+module dnd_servo_boundary #(
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+) (
     input logic clk,
     input logic rst,
     input logic idle,
@@ -14,7 +16,7 @@ module dnd_servo_boundary (
     input logic servo_enable,
     input logic [dnd_pkg::FREQ_W-1:0] free_freq,
     input dnd_pkg::sw_cmd_t sw_cmd,
-    input logic [dnd_pkg::NUM_PORTS-1:0] window_clear,
+    input logic [NUM_PORTS-1:0] window_clear,
     input logic sel_valid,
     input logic [dnd_pkg::PORT_W-1:0] sel_port,
     input logic prop_valid,

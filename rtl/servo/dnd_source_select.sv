@@ -4,7 +4,12 @@
 // one stage later, and the servo's commit swaps the two port states in a single cycle.
 module dnd_source_select
   import dnd_pkg::*;
-(
+#(
+    // The build's own port count overrides the package's shipped count on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic             clk,
     input logic             rst,
           dnd_tick_if.user  ticks,
