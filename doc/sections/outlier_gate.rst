@@ -60,7 +60,7 @@ come a fixed time after req_valid:
    * - GATE_RESTART
      - 1 cycle
    * - GATE_ADJUST
-     - 14 cycles (ports 0 to 7 one per cycle)
+     - NUM_PORTS + 6 cycles, 14 with eight ports (ports 0 to NUM_PORTS - 1 one per cycle)
 
 At most one request is outstanding. median shows the median of the record that med_port
 named in the previous cycle.

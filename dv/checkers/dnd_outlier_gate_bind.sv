@@ -1,5 +1,7 @@
 // Outlier gate checker
-bind dnd_outlier_gate dnd_outlier_gate_chk u_outlier_gate_chk (
+bind dnd_outlier_gate dnd_outlier_gate_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_outlier_gate_chk (
     .clk           (clk),
     .rst           (rst),
     .req_valid     (gate.req_valid),

@@ -1,5 +1,7 @@
 // Outlier gate protocol and record invariants
-module dnd_outlier_gate_chk (
+module dnd_outlier_gate_chk #(
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+) (
     input logic clk,
     input logic rst,
     input logic req_valid,
@@ -8,12 +10,14 @@ module dnd_outlier_gate_chk (
     input logic resp_accept,
     input logic resp_live,
     input logic resp_real_step,
-    input logic [3:0] run_rec[dnd_pkg::NUM_PORTS]
+    input logic [3:0] run_rec[NUM_PORTS]
 );
-  import dnd_pkg::*;
+  import dnd_pkg::GATE_SAMPLE;
+  import dnd_pkg::GATE_RESTART;
+  import dnd_pkg::GATE_ADJUST;
 
   localparam int SAMPLE_LATENCY = 11;
-  localparam int ADJUST_LATENCY = 14;
+  localparam int ADJUST_LATENCY = NUM_PORTS + 6;
   localparam logic [3:0] RUN_MAX = 4'd14;
 
   logic outstanding;

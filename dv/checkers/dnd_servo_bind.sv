@@ -1,5 +1,7 @@
 // Servo checker
-bind dnd_servo dnd_servo_chk u_servo_chk (
+bind dnd_servo dnd_servo_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_servo_chk (
     .clk         (clk),
     .rst         (rst),
     .freq_valid  (ctl.freq_valid),
@@ -14,14 +16,19 @@ bind dnd_servo dnd_servo_chk u_servo_chk (
     .pd_req      (pd.req_valid),
     .pd_resp     (pd.resp_valid),
     .gate_req    (gate.req_valid),
+    .gate_op     (gate.req_op),
+    .gate_port   (gate.req_port),
     .gate_resp   (gate.resp_valid),
     .loop_req    (loop.req_valid),
     .loop_resp   (loop.resp_valid),
+    .upd_valid   (sel.upd_valid),
+    .upd_port    (sel.upd_port),
     .commit      (sel.commit),
     .deselect    (sel.deselect),
     .prop_valid  (sel.prop_valid),
     .mode        (mode),
     .src_valid   (src_valid),
+    .src_port    (src_port),
     .record      (hold.record),
     .sample_valid(hold.sample_valid),
     .freeze      (hold.freeze),

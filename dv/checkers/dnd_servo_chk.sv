@@ -1,5 +1,7 @@
 // Servo handshakes, one request at a time on each unit, and mode invariants
-module dnd_servo_chk (
+module dnd_servo_chk #(
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+) (
     input logic clk,
     input logic rst,
     input logic freq_valid,
@@ -14,21 +16,31 @@ module dnd_servo_chk (
     input logic pd_req,
     input logic pd_resp,
     input logic gate_req,
+    input dnd_pkg::gate_op_e gate_op,
+    input logic [dnd_pkg::PORT_W-1:0] gate_port,
     input logic gate_resp,
     input logic loop_req,
     input logic loop_resp,
+    input logic upd_valid,
+    input logic [dnd_pkg::PORT_W-1:0] upd_port,
     input logic commit,
     input logic deselect,
     input logic prop_valid,
     input dnd_pkg::loop_mode_e mode,
     input logic src_valid,
+    input logic [dnd_pkg::PORT_W-1:0] src_port,
     input logic record,
     input logic sample_valid,
     input logic freeze,
     input logic clear,
     input dnd_pkg::pbo_t pbo
 );
-  import dnd_pkg::*;
+  import dnd_pkg::FREQ_W;
+  import dnd_pkg::NS_PER_SEC;
+  import dnd_pkg::GATE_ADJUST;
+  import dnd_pkg::MODE_ACQUIRE;
+  import dnd_pkg::MODE_TRACK;
+  import dnd_pkg::MODE_HOLDOVER;
 
   localparam int SERVICE_LIMIT = 64;
 
@@ -135,5 +147,16 @@ module dnd_servo_chk (
 
   a_clear_not_in_track :
   assert property (@(posedge clk) disable iff (rst) clear |-> mode != MODE_TRACK);
+
+  // Only ports of the build are named. ADJUST carries no port.
+  a_source_port_built :
+  assert property (@(posedge clk) disable iff (rst) src_valid |-> int'(src_port) < NUM_PORTS);
+
+  a_gate_port_built :
+  assert property (@(posedge clk) disable iff (rst)
+      gate_req && gate_op != GATE_ADJUST |-> int'(gate_port) < NUM_PORTS);
+
+  a_update_port_built :
+  assert property (@(posedge clk) disable iff (rst) upd_valid |-> int'(upd_port) < NUM_PORTS);
 
 endmodule

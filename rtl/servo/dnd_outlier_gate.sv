@@ -1,7 +1,7 @@
 // Outlier gate. We keep one tracker record per port (median, anchor, deviation and the
 // run, miss and warm-up state) and run each SAMPLE through a ten-stage pipeline that
 // reads the record, judges the sample and writes the record back. GATE_ADJUST streams
-// the eight records through the first four stages, and GATE_RESTART only clears the
+// every port's record through the first four stages, and GATE_RESTART only clears the
 // control state, so it is answered on the next cycle.
 module dnd_outlier_gate #(
     parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
@@ -31,6 +31,11 @@ module dnd_outlier_gate #(
   localparam logic [WARM_W-1:0] WARM_MAX = '1;
   localparam logic [DIST_W-1:0] DIST_ONE = 1;
 
+  // The servo only names ports below NUM_PORTS, so the low bits of a port number index
+  // the records of a smaller build.
+  localparam int PORT_INDEX_W = $clog2(NUM_PORTS);
+  localparam logic [PORT_INDEX_W-1:0] LAST_PORT = PORT_INDEX_W'(NUM_PORTS - 1);
+
   // Tracker records
   logic signed [OFS_W-1:0] median_rec[NUM_PORTS];
   logic signed [OFS_W-1:0] anchor_rec[NUM_PORTS];
@@ -41,11 +46,13 @@ module dnd_outlier_gate #(
 
   // Issue stage
   logic adjust_active;
-  logic [PORT_W-1:0] adjust_port;
+  logic [PORT_INDEX_W-1:0] adjust_port;
   logic issue_valid;
   logic issue_adjust;
   logic issue_last;
-  logic [PORT_W-1:0] issue_port;
+  logic [PORT_INDEX_W-1:0] issue_port;
+  logic [PORT_INDEX_W-1:0] req_index;
+  logic [PORT_INDEX_W-1:0] med_index;
   logic signed [OFS_W-1:0] issue_value;
 
   // Pipeline valids, SAMPLE and ADJUST
@@ -55,7 +62,7 @@ module dnd_outlier_gate #(
   logic [4:1] adjust_last;
 
   // Stage 1, record read
-  logic [PORT_W-1:0] port1;
+  logic [PORT_INDEX_W-1:0] port1;
   logic signed [OFS_W-1:0] value1;
   logic signed [OFS_W-1:0] median1;
   logic signed [OFS_W-1:0] anchor1;
@@ -139,10 +146,10 @@ module dnd_outlier_gate #(
   logic accept9;
   logic live9;
   logic real_step9;
-  logic [PORT_W-1:0] port9;
+  logic [PORT_INDEX_W-1:0] port9;
 
   // Values that ride along unchanged from stage 1 to stage 8
-  logic [PORT_W-1:0] port_pipe[2:8];
+  logic [PORT_INDEX_W-1:0] port_pipe[2:8];
   logic signed [OFS_W-1:0] value_pipe[2:8];
   logic signed [OFS_W-1:0] median_pipe[2:8];
   logic signed [OFS_W-1:0] anchor_pipe[2:8];
@@ -166,6 +173,19 @@ module dnd_outlier_gate #(
   logic is_start8;
   logic is_warmup8;
 
+  assign req_index = gate.req_port[PORT_INDEX_W-1:0];
+  assign med_index = gate.med_port[PORT_INDEX_W-1:0];
+
+  if (PORT_INDEX_W < PORT_W) begin : g_narrow_ports
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_port_bits;
+    assign unused_port_bits = ^{
+        gate.req_port[PORT_W-1:PORT_INDEX_W],
+        gate.med_port[PORT_W-1:PORT_INDEX_W]
+    };
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   // Request issue; ADJUST walks every port
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -186,9 +206,9 @@ module dnd_outlier_gate #(
       end else if (adjust_active) begin
         issue_valid <= 1'b1;
         issue_adjust <= 1'b1;
-        issue_last <= adjust_port == PORT_W'(NUM_PORTS - 1);
+        issue_last <= adjust_port == LAST_PORT;
         adjust_port <= adjust_port + 1'b1;
-        adjust_active <= adjust_port != PORT_W'(NUM_PORTS - 1);
+        adjust_active <= adjust_port != LAST_PORT;
       end
     end
   end
@@ -196,7 +216,7 @@ module dnd_outlier_gate #(
   always_ff @(posedge clk) begin
     if (gate.req_valid && gate.req_op != GATE_RESTART) begin
       issue_value <= gate.req_value;
-      issue_port  <= gate.req_port;
+      issue_port  <= req_index;
     end else if (adjust_active) begin
       issue_port <= adjust_port;
     end
@@ -446,9 +466,9 @@ module dnd_outlier_gate #(
       end
       miss_rec <= '0;
     end else if (gate.req_valid && gate.req_op == GATE_RESTART) begin
-      warm_rec[gate.req_port] <= '0;
-      run_rec[gate.req_port]  <= '0;
-      miss_rec[gate.req_port] <= 1'b0;
+      warm_rec[req_index] <= '0;
+      run_rec[req_index]  <= '0;
+      miss_rec[req_index] <= 1'b0;
     end else if (sample_valid[9]) begin
       warm_rec[port9] <= warm9;
       run_rec[port9]  <= run9;
@@ -473,7 +493,7 @@ module dnd_outlier_gate #(
 
   // Median port for build-out and the seconds check
   always_ff @(posedge clk) begin
-    gate.median <= median_rec[gate.med_port];
+    gate.median <= median_rec[med_index];
   end
 
 endmodule

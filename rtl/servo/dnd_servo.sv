@@ -73,6 +73,10 @@ module dnd_servo #(
     COMMIT_SWITCH
   } commit_kind_e;
 
+  // The queue only carries ports below NUM_PORTS, so the low bits of a port number index
+  // the per-port arrays of a smaller build.
+  localparam int PORT_INDEX_W = $clog2(NUM_PORTS);
+
   state_e state;
   loop_mode_e mode;
   logic src_valid;
@@ -85,6 +89,8 @@ module dnd_servo #(
 
   // Current message
   queue_msg_t msg;
+  logic [PORT_INDEX_W-1:0] msg_index;
+  logic [PORT_INDEX_W-1:0] queue_index;
   logic msg_epoch_ok;
   logic msg_port_enabled;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -221,7 +227,7 @@ module dnd_servo #(
       .rst        (rst),
       .start      (sec_start),
       .stamp      (msg.msg.stamp),
-      .path_delay (csr.port_cfg[msg.port].path_delay),
+      .path_delay (csr.port_cfg[msg_index].path_delay),
       .pbo        (pbo),
       .pbo16      (pbo16),
       .median     (gate.median),
@@ -231,6 +237,8 @@ module dnd_servo #(
       .step_sec   (sec_step_seconds)
   );
 
+  assign msg_index = msg.port[PORT_INDEX_W-1:0];
+  assign queue_index = queue.data.port[PORT_INDEX_W-1:0];
   assign msg_time = time_msg_t'(msg.msg.payload);
   assign queue_time = time_msg_t'(queue.data.msg.payload);
   assign msg_seconds = seconds_msg_t'(msg.msg.payload);
@@ -240,7 +248,7 @@ module dnd_servo #(
 
   // A time message that passes the epoch and port checks goes straight to the detector
   assign take_time = queue.data.msg.epoch == bus.epoch &&
-      sel.state[queue.data.port] != PORT_DISABLED &&
+      sel.state[queue_index] != PORT_DISABLED &&
       queue_time.msg_type == MSG_TIME;
 
   // Lock run: counted after an update, cleared on a mode change
@@ -381,7 +389,7 @@ module dnd_servo #(
               if (queue.valid && queue.ready) begin
                 msg <= queue.data;
                 msg_epoch_ok <= queue.data.msg.epoch == bus.epoch;
-                msg_port_enabled <= sel.state[queue.data.port] != PORT_DISABLED;
+                msg_port_enabled <= sel.state[queue_index] != PORT_DISABLED;
                 if (take_time) begin
                   pd.req_valid <= 1'b1;
                   state <= ST_PD_WAIT;
@@ -685,7 +693,7 @@ module dnd_servo #(
 
   assign pd.req_sec_low = msg_time.sec_low;
   assign pd.req_ns = msg_time.ns;
-  assign pd.req_path_delay = csr.port_cfg[msg.port].path_delay;
+  assign pd.req_path_delay = csr.port_cfg[msg_index].path_delay;
   assign pd.req_stamp = msg.msg.stamp;
   assign pd.req_pbo = pbo16;
 
