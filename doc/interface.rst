@@ -3,7 +3,8 @@ Dornoch-DPLL interface specification
 
 Dornoch-DPLL keeps the time of day of an 8-port routing switch. It runs on one 600 MHz
 clock, which is also the time base, so every timestamp has one-cycle resolution
-(5/3 ns). This page specifies what is seen at the ports and registers, fully enough to
+(5/3 ns). The port count is the NUM_PORTS parameter. Every shipped build has eight ports,
+and builds with two or four ports exist for formal proofs and short top-level tests. This page specifies what is seen at the ports and registers, fully enough to
 verify the block from it. Where two requests can meet on one address or resource it
 gives the outcome, or says that the order is free.
 
@@ -13,8 +14,11 @@ Formats
 Time of day
 ~~~~~~~~~~~
 
-Time is seconds (48 bits), nanoseconds (30 bits, 0 to 999,999,999) and a 40-bit
-fraction of a nanosecond. The frequency word F is the time added every cycle, in units
+The time of day is 80 bits: seconds (48 bits) and nanoseconds (32 bits, 0 to
+999,999,999). The time counter keeps the nanoseconds in 30 bits, which hold every value
+below 10^9, and a 40-bit fraction of a nanosecond below them. Where the nanoseconds
+leave the block (the time_ns output, TIME_NS and STEP_NS) they are a 32-bit field whose
+bits 31:30 are zero. The frequency word F is the time added every cycle, in units
 of 2^-40 ns, with 2 integer bits (42 bits). Nominal is F_nom = 0x1AA_AAAA_AAAB
 (5/3 ns rounded up). The pull-in range of ±200 ppm is ±366,503,876 LSB.
 

@@ -7,9 +7,11 @@ package dnd_pkg;
   localparam int CYCLE_W = 16;
   localparam int EPOCH_W = 2;
 
-  // Time of day
+  // Time of day. The counter keeps 30 bits of ns, and the outputs and registers show a
+  // 32-bit field whose upper bits are zero.
   localparam int SEC_W = 48;
   localparam int NS_W = 30;
+  localparam int NS_FIELD_W = 32;
   localparam int FRAC_W = 40;
   localparam int BUS_FRAC_W = 16;
   localparam logic [NS_W-1:0] NS_PER_SEC = 30'd1_000_000_000;
@@ -61,22 +63,22 @@ package dnd_pkg;
   } msg_type_e;
 
   typedef struct packed {
-    msg_type_e          msg_type;
-    logic [NS_W-1:0]    ns;
-    logic [3:0]         sec_low;
-    logic [SEQ_W-1:0]   seq;
-    logic [ID_W-1:0]    identity;
-    logic [QUAL_W-1:0]  quality;
-    logic [1:0]         reserved;
-    logic [CRC_W-1:0]   check;
+    msg_type_e         msg_type;
+    logic [NS_W-1:0]   ns;
+    logic [3:0]        sec_low;
+    logic [SEQ_W-1:0]  seq;
+    logic [ID_W-1:0]   identity;
+    logic [QUAL_W-1:0] quality;
+    logic [1:0]        reserved;
+    logic [CRC_W-1:0]  check;
   } time_msg_t;
 
   typedef struct packed {
-    msg_type_e          msg_type;
-    logic [SEC_W-1:0]   sec;
-    logic [ID_W-1:0]    identity;
-    logic [1:0]         reserved;
-    logic [CRC_W-1:0]   check;
+    msg_type_e        msg_type;
+    logic [SEC_W-1:0] sec;
+    logic [ID_W-1:0]  identity;
+    logic [1:0]       reserved;
+    logic [CRC_W-1:0] check;
   } seconds_msg_t;
 
   typedef enum logic [1:0] {
@@ -180,13 +182,13 @@ package dnd_pkg;
 
   // Configuration, per port
   typedef struct packed {
-    logic                enable;
-    logic [CHAN_W-1:0]   channel;
-    logic [DIST_W-1:0]   rx_latency;
-    logic [DIST_W-1:0]   path_delay;
-    logic [3:0]          priority_level;
-    logic [3:0]          bucket_depth;
-    logic [7:0]          babble_clear;
+    logic              enable;
+    logic [CHAN_W-1:0] channel;
+    logic [DIST_W-1:0] rx_latency;
+    logic [DIST_W-1:0] path_delay;
+    logic [3:0]        priority_level;
+    logic [3:0]        bucket_depth;
+    logic [7:0]        babble_clear;
   } port_cfg_t;
 
   typedef struct packed {
@@ -195,18 +197,18 @@ package dnd_pkg;
   } gain_t;
 
   typedef struct packed {
-    logic                   servo_enable;
-    logic [FREQ_W-1:0]      free_freq;
-    gain_t                  kp_acq;
-    gain_t                  ki_acq;
-    gain_t                  kp_trk;
-    gain_t                  ki_trk;
-    logic [CLAMP_W-1:0]     clamp;
-    logic [DIST_W-1:0]      lock_thr;
-    logic [15:0]            lock_count;
-    logic [DIST_W-1:0]      unlock_thr;
-    logic [15:0]            unlock_count;
-    logic [31:0]            step_thr;
+    logic               servo_enable;
+    logic [FREQ_W-1:0]  free_freq;
+    gain_t              kp_acq;
+    gain_t              ki_acq;
+    gain_t              kp_trk;
+    gain_t              ki_trk;
+    logic [CLAMP_W-1:0] clamp;
+    logic [DIST_W-1:0]  lock_thr;
+    logic [15:0]        lock_count;
+    logic [DIST_W-1:0]  unlock_thr;
+    logic [15:0]        unlock_count;
+    logic [31:0]        step_thr;
   } loop_cfg_t;
 
   typedef struct packed {

@@ -1,27 +1,28 @@
-// Dornoch-DPLL time-distribution engine. Eight receive paths timestamp and screen time
-// broadcasts into a merge queue; the servo turns them into frequency words and steps for
-// the time counter, and the regenerator sends our own time on every transmit port.
+// Dornoch-DPLL time-distribution engine. A receive path per port (eight in the shipped
+// build) timestamps and screens time broadcasts into a merge queue; the servo turns them
+// into frequency words and steps for the time counter, and the regenerator sends our own
+// time on every transmit port.
 module dnd_top #(
-    parameter int NUM_PORTS = 8,
-    parameter bit DRIFT_EN = 1'b1,
-    parameter bit REGEN_EN = 1'b1,
+    parameter int NUM_PORTS  = 8,
+    parameter bit DRIFT_EN   = 1'b1,
+    parameter bit REGEN_EN   = 1'b1,
     parameter int AXI_ADDR_W = 12
 ) (
     input logic clk,
     input logic rst_n,
 
     // Receive ports
-    input logic [NUM_PORTS-1:0]                          rx_valid,
-    input logic [NUM_PORTS-1:0][dnd_pkg::CHAN_W-1:0]     rx_channel,
-    input logic [NUM_PORTS-1:0][dnd_pkg::PAYLOAD_W-1:0]  rx_payload,
-    input logic [NUM_PORTS-1:0]                          rx_error,
-    input logic [NUM_PORTS-1:0]                          rx_strobe,
+    input logic [NUM_PORTS-1:0]                         rx_valid,
+    input logic [NUM_PORTS-1:0][   dnd_pkg::CHAN_W-1:0] rx_channel,
+    input logic [NUM_PORTS-1:0][dnd_pkg::PAYLOAD_W-1:0] rx_payload,
+    input logic [NUM_PORTS-1:0]                         rx_error,
+    input logic [NUM_PORTS-1:0]                         rx_strobe,
 
     // Transmit ports
     output logic [NUM_PORTS-1:0]                         tx_valid,
-    output logic [NUM_PORTS-1:0][dnd_pkg::CHAN_W-1:0]    tx_channel,
+    output logic [NUM_PORTS-1:0][   dnd_pkg::CHAN_W-1:0] tx_channel,
     output logic [NUM_PORTS-1:0][dnd_pkg::PAYLOAD_W-1:0] tx_payload,
-    output logic [NUM_PORTS-1:0][dnd_pkg::CYCLE_W-1:0]   tx_launch,
+    output logic [NUM_PORTS-1:0][  dnd_pkg::CYCLE_W-1:0] tx_launch,
     input  logic [NUM_PORTS-1:0]                         tx_commit,
     input  logic [NUM_PORTS-1:0]                         tx_refuse,
 
@@ -29,54 +30,56 @@ module dnd_top #(
     input  logic                  s_axi_awvalid,
     output logic                  s_axi_awready,
     input  logic [AXI_ADDR_W-1:0] s_axi_awaddr,
-    input  logic [2:0]            s_axi_awprot,
+    input  logic [           2:0] s_axi_awprot,
     input  logic                  s_axi_wvalid,
     output logic                  s_axi_wready,
-    input  logic [31:0]           s_axi_wdata,
-    input  logic [3:0]            s_axi_wstrb,
+    input  logic [          31:0] s_axi_wdata,
+    input  logic [           3:0] s_axi_wstrb,
     output logic                  s_axi_bvalid,
     input  logic                  s_axi_bready,
-    output logic [1:0]            s_axi_bresp,
+    output logic [           1:0] s_axi_bresp,
     input  logic                  s_axi_arvalid,
     output logic                  s_axi_arready,
     input  logic [AXI_ADDR_W-1:0] s_axi_araddr,
-    input  logic [2:0]            s_axi_arprot,
+    input  logic [           2:0] s_axi_arprot,
     output logic                  s_axi_rvalid,
     input  logic                  s_axi_rready,
-    output logic [31:0]           s_axi_rdata,
-    output logic [1:0]            s_axi_rresp,
+    output logic [          31:0] s_axi_rdata,
+    output logic [           1:0] s_axi_rresp,
 
     // Time outputs
-    output logic                              time_valid,
-    output logic [dnd_pkg::SEC_W-1:0]         time_sec,
-    output logic [dnd_pkg::NS_W-1:0]          time_ns,
-    output logic [dnd_pkg::BUS_FRAC_W-1:0]    time_frac,
-    output logic [dnd_pkg::CYCLE_W-1:0]       time_cycle,
-    output logic                              pps,
-    output logic                              tick,
-    output logic                              irq
+    output logic                           time_valid,
+    output logic [     dnd_pkg::SEC_W-1:0] time_sec,
+    output logic [dnd_pkg::NS_FIELD_W-1:0] time_ns,
+    output logic [dnd_pkg::BUS_FRAC_W-1:0] time_frac,
+    output logic [   dnd_pkg::CYCLE_W-1:0] time_cycle,
+    output logic                           pps,
+    output logic                           tick,
+    output logic                           irq
 );
 
   import dnd_pkg::*;
 
+  // The register map and the package types have room for the shipped eight ports
+  if (NUM_PORTS < 2 || NUM_PORTS > dnd_pkg::NUM_PORTS || (NUM_PORTS & (NUM_PORTS - 1)) != 0)
+  begin : g_bad_port_count
+    $error("NUM_PORTS must be a power of two from 2 to %0d", dnd_pkg::NUM_PORTS);
+  end
+
   logic rst;
 
-  dnd_time_bus_if    time_bus ();
+  dnd_time_bus_if time_bus ();
   dnd_counter_ctl_if counter_ctl ();
-  dnd_lock_if        lock ();
-  dnd_tick_if        ticks ();
-  dnd_rx_if          rx_path[NUM_PORTS] ();
-  dnd_queue_if       queue ();
-  dnd_sel_if #(
-      .NUM_PORTS(NUM_PORTS)
-  ) sel ();
-  dnd_pd_if          pd ();
-  dnd_gate_if        gate ();
-  dnd_loop_if        loop ();
-  dnd_hold_if        hold ();
-  dnd_csr_if #(
-      .NUM_PORTS(NUM_PORTS)
-  ) csr ();
+  dnd_lock_if lock ();
+  dnd_tick_if ticks ();
+  dnd_rx_if rx_path[NUM_PORTS] ();
+  dnd_queue_if queue ();
+  dnd_sel_if #(.NUM_PORTS(NUM_PORTS)) sel ();
+  dnd_pd_if pd ();
+  dnd_gate_if gate ();
+  dnd_loop_if loop ();
+  dnd_hold_if hold ();
+  dnd_csr_if #(.NUM_PORTS(NUM_PORTS)) csr ();
 
   // Reset
   dnd_reset_sync u_reset_sync (
@@ -104,7 +107,7 @@ module dnd_top #(
 
   assign time_valid = time_bus.valid;
   assign time_sec   = time_bus.now.sec;
-  assign time_ns    = time_bus.now.ns;
+  assign time_ns    = NS_FIELD_W'(time_bus.now.ns);
   assign time_frac  = time_bus.now.frac[FRAC_W-1-:BUS_FRAC_W];
   assign time_cycle = time_bus.cycle;
   assign pps        = ticks.pps;
