@@ -67,7 +67,7 @@
 #define DND_CNT_CLAMP_HIT     0x124u
 #define DND_CNT_TX_SENT       0x128u
 
-/* Per-port block */
+/* Per-port blocks, eight in the map in every build (BUILD gives the live count) */
 #define DND_NUM_PORTS         8u
 #define DND_PORT_BASE         0x400u
 #define DND_PORT_STRIDE       0x080u
@@ -148,15 +148,16 @@
 #define DND_TIME_INFO_EPOCH_MASK     (0x3u << 16)
 #define DND_TIME_INFO_VALID          (1u << 31)
 
-/* Upper words of multi-word values */
+/* Upper words of multi-word values. The ns fields of time and step are 32 bits with
+   bits 31:30 reading zero. */
 #define DND_TIME_FRAC_HI_MASK        0xFFu
-#define DND_TIME_NS_MASK             0x3FFFFFFFu
+#define DND_TIME_NS_MASK             0xFFFFFFFFu
 #define DND_TIME_SEC_HI_MASK         0xFFFFu
 #define DND_FREQ_HI_MASK             0x3FFu
 #define DND_PBO_FRAC_MASK            0xFFFFu
 #define DND_PBO_NS_MASK              0x3FFFFFFFu
 #define DND_STEP_FRAC_HI_MASK        0xFFu
-#define DND_STEP_NS_MASK             0x3FFFFFFFu
+#define DND_STEP_NS_MASK             0xFFFFFFFFu
 #define DND_STEP_SEC_HI_MASK         0xFFFFu
 
 /* KP_ACQ, KI_ACQ, KP_TRK, KI_TRK */

@@ -73,8 +73,10 @@ csr.sw_step_busy, which it must raise no later than the cycle after the pulse. W
 step is busy every write to a STEP word gets SLVERR and is ignored, so sw_cmd.step stays
 constant until the servo has applied it. The step is normalized as in the Steps format
 (signed seconds, then nanoseconds and fraction added), so STEP_NS must be below 10^9.
-The register does not check it. The fall of STEP_BUSY sets the SW_STEP_DONE interrupt
-cause.
+The register does not check it. STEP_NS is a 32-bit nanosecond field, but only bits 29:0
+are stored. A write ignores bits 31:30, which read back as zero, so writing 0xC75B_CD15
+gives a step of 123,456,789 ns and an OKAY response. The fall of STEP_BUSY sets the
+SW_STEP_DONE interrupt cause.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -130,7 +132,7 @@ address    name              access  reset         contents
 0x018      IRQ_ENABLE        RW      0             interrupt enable mask, same bits
 0x020      TIME_FRAC_LO      RO      live          time fraction 31:0, takes the time snapshot
 0x024      TIME_FRAC_HI      RO      0             [7:0] time fraction 39:32
-0x028      TIME_NS           RO      0             [29:0] nanoseconds
+0x028      TIME_NS           RO      0             nanoseconds, 32-bit field, 31:30 read zero
 0x02C      TIME_SEC_LO       RO      0             seconds 31:0
 0x030      TIME_SEC_HI       RO      0             [15:0] seconds 47:32
 0x034      TIME_INFO         RO      0             [15:0] cycle count, [17:16] epoch, [31] valid
@@ -142,7 +144,7 @@ address    name              access  reset         contents
 0x04C      PBO_SEC_HI        RO      0             PBO seconds 48:32, sign-extended to 32 bits
 0x050      STEP_FRAC_LO      RW      0             step fraction 31:0
 0x054      STEP_FRAC_HI      RW      0             [7:0] step fraction 39:32
-0x058      STEP_NS           RW      0             [29:0] step nanoseconds, below 10^9
+0x058      STEP_NS           RW      0             step nanoseconds, 32-bit field, below 10^9
 0x05C      STEP_SEC_LO       RW      0             step seconds 31:0
 0x060      STEP_SEC_HI       RW      0             [15:0] step seconds 47:32 (signed), commits
 0x064      FREE_FREQ_LO      ST      0xAAAA_AAAB   free-run word 31:0
@@ -212,6 +214,20 @@ offset     name              access  reset         contents
 Every other address, including 0x01C, 0x06C, 0x0D0 to 0x0FC, 0x12C to 0x3FC and
 offsets 0x44 to 0x7C of each port block, gives SLVERR.
 
+Smaller builds
+~~~~~~~~~~~~~~
+
+The map keeps all eight port blocks whatever the NUM_PORTS parameter, so software and
+sw/dnd_regs.h use the same addresses in every build. In a build with fewer ports
+(NUM_PORTS = 2 or 4) the blocks of the absent ports (p ≥ NUM_PORTS) read as zero and
+ignore writes. They give the same responses as the block of a present port: their
+PORT_CTRL, RX_LATENCY, PATH_DELAY and counter words answer OKAY, a write to their
+PORT_STATUS and any access to offsets 0x44 to 0x7C answer SLVERR. The REGEN_CTRL
+TX_ENABLE bits of absent ports also read as zero and ignore writes. BUILD.NUM_PORTS
+tells software how many blocks are live. For example with two ports a write of
+0xFFFF_FFFF to 0x500 (PORT_CTRL of port 2) answers OKAY and a read of it returns zero,
+and REGEN_CTRL reads 0x0F7F_FF03 after a write of all ones.
+
 Fields
 ~~~~~~
 
@@ -220,7 +236,7 @@ register        bits     field           reset  meaning
 ==============  =======  ==============  =====  ================================================
 BUILD           0        DRIFT_EN        1      drift compensation is built in
 BUILD           1        REGEN_EN        1      regenerator is built in
-BUILD           11:8     NUM_PORTS       8      number of ports
+BUILD           11:8     NUM_PORTS       8      number of ports of the build (2, 4 or 8)
 COMMAND         0        COUNTER_CLEAR          clear every event counter
 COMMAND         1        PBO_CLEAR              pulse sw_cmd.pbo_clear, the servo zeroes PBO
 CTRL            0        SERVO_ENABLE    0      loop_cfg.servo_enable
@@ -243,7 +259,7 @@ SEL_CTRL        19:16    ACCEPT_QUAL     14     worst acceptable quality
 SEL_CTRL        23:20    HYSTERESIS      1      rank margin for a revertive switch
 SEL_TIMERS      15:0     HOLD_OFF        32     hold-off, update intervals
 SEL_TIMERS      31:16    WAIT_RESTORE    64     wait-to-restore, update intervals
-REGEN_CTRL      7:0      TX_ENABLE       0      ports that send our broadcasts
+REGEN_CTRL      7:0      TX_ENABLE       0      ports that send our broadcasts, bit p for port p
 REGEN_CTRL      15:8     CHANNEL         0      channel of our broadcasts
 REGEN_CTRL      22:16    LEAD            32     launch lead, cycles (16 to 64)
 REGEN_CTRL      27:24    IDENTITY        0      our master identity
@@ -265,5 +281,5 @@ update interval resets to 18,310 + 0x8C00·2^-16 = 18,310.546875 cycles, which i
 32,768 updates per second at 600 MHz. The gains reset to zero, so software must
 program them from the gain rule in the Loop filter section before enabling the servo.
 The holdover drift cap is in the units of the Holdover section, and its reset value
-leaves the slope uncapped. The BUILD reset value follows the DRIFT_EN and REGEN_EN
-parameters.
+leaves the slope uncapped. The BUILD value follows the DRIFT_EN, REGEN_EN and NUM_PORTS
+parameters, for example 0x0000_0203 for the default options with two ports.

@@ -1,5 +1,6 @@
 // Bind the AXI handshake checker to every register block
 bind dnd_regs dnd_regs_chk #(
+    .NUM_PORTS (NUM_PORTS),
     .AXI_ADDR_W(AXI_ADDR_W)
 ) u_regs_chk (
     .clk          (clk),

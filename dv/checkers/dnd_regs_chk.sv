@@ -1,5 +1,6 @@
 // AXI4-Lite handshake rules at the register slave
 module dnd_regs_chk #(
+    parameter int NUM_PORTS  = dnd_pkg::NUM_PORTS,
     parameter int AXI_ADDR_W = 12
 ) (
     input logic                  clk,
@@ -127,6 +128,25 @@ module dnd_regs_chk #(
 
   a_r_after_request :
   assert property (@(posedge clk) disable iff (rst) s_axi_rvalid |-> ar_open);
+
+  // Blocks of ports the build leaves out read as zero
+  localparam logic [AXI_ADDR_W-1:0] ABSENT_FIRST = AXI_ADDR_W'(dnd_regs_pkg::ADDR_PORTS) +
+      AXI_ADDR_W'(NUM_PORTS) * AXI_ADDR_W'(dnd_regs_pkg::PORT_STRIDE);
+  localparam logic [AXI_ADDR_W-1:0] ABSENT_END = AXI_ADDR_W'(dnd_regs_pkg::ADDR_PORTS) +
+      AXI_ADDR_W'(dnd_regs_pkg::MAP_PORTS) * AXI_ADDR_W'(dnd_regs_pkg::PORT_STRIDE);
+
+  logic absent_read;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      absent_read <= 1'b0;
+    end else if (ar_done) begin
+      absent_read <= s_axi_araddr >= ABSENT_FIRST && s_axi_araddr < ABSENT_END;
+    end
+  end
+
+  a_absent_port_zero :
+  assert property (@(posedge clk) disable iff (rst) s_axi_rvalid && absent_read |-> s_axi_rdata == '0);
 
   a_resp_legal :
   assert property (@(posedge clk) disable iff (rst)

@@ -9,7 +9,7 @@ module dnd_regs
 #(
     // The build's own port count overrides the package's shipped count on purpose
     /* verilator lint_off VARHIDDEN */
-    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
+    parameter int NUM_PORTS  = dnd_pkg::NUM_PORTS,
     /* verilator lint_on VARHIDDEN */
     parameter bit DRIFT_EN   = 1'b1,
     parameter bit REGEN_EN   = 1'b1,
@@ -96,7 +96,7 @@ module dnd_regs
     logic                 reserved_low;
     logic [LEAD_W-1:0]    lead;
     logic [CHAN_W-1:0]    channel;
-    logic [NUM_PORTS-1:0] tx_enable;
+    logic [MAP_PORTS-1:0] tx_enable;
   } regen_ctrl_word_t;
 
   typedef struct packed {
@@ -107,6 +107,8 @@ module dnd_regs
     logic [6:0]        reserved;
     logic              enable;
   } port_ctrl_word_t;
+
+  localparam int COUNTERS = counter_total(NUM_PORTS);
 
   // AXI front end
   logic                   wr_capture;

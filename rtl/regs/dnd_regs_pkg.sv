@@ -99,10 +99,12 @@ package dnd_regs_pkg;
     PORT_RW
   } port_rw_e;
 
+  // The map keeps a block for every port of the shipped count
+  localparam int MAP_PORTS = NUM_PORTS;
+
   // Counters, the global ones first, then a block per port
   localparam int GLOBAL_COUNTERS = SERVO_EVENTS + 1;
   localparam int PORT_COUNTERS = RX_EVENTS + 3;
-  localparam int COUNTERS = GLOBAL_COUNTERS + NUM_PORTS * PORT_COUNTERS;
 
   typedef struct packed {
     logic [DATA_W-12:0] reserved;
@@ -182,6 +184,10 @@ package dnd_regs_pkg;
     slot = (index - GLOBAL_COUNTERS) % PORT_COUNTERS;
     return ADDR_PORTS + addr_t'(port) * PORT_STRIDE + PORT_COUNTERS_OFFSET +
         addr_t'(BYTES_PER_WORD * slot);
+  endfunction
+
+  function automatic int counter_total(int ports);
+    return GLOBAL_COUNTERS + ports * PORT_COUNTERS;
   endfunction
 
   function automatic word_t word(addr_t addr);

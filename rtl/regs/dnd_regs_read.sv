@@ -1,14 +1,15 @@
 // Read map, snapshots and the two-stage read mux.
 // The first stage registers one word of every 32-word block in the sample cycle, the
 // second picks the block. The low word of a time, frequency or PBO group is read live and
-// copies the rest of its group into a snapshot in the same sample cycle.
+// copies the rest of its group into a snapshot in the same sample cycle. The blocks of
+// ports that a smaller build leaves out stay in the map and read as zero.
 module dnd_regs_read
   import dnd_pkg::*;
   import dnd_regs_pkg::*;
 #(
     // The build's own port count overrides the package's shipped count on purpose
     /* verilator lint_off VARHIDDEN */
-    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
+    parameter int NUM_PORTS  = dnd_pkg::NUM_PORTS,
     /* verilator lint_on VARHIDDEN */
     parameter bit DRIFT_EN   = 1'b1,
     parameter bit REGEN_EN   = 1'b1,
@@ -25,12 +26,12 @@ module dnd_regs_read
     output logic                   rd_error,
 
     // Register contents
-    input data_t     [ GLOBAL_RW-1:0]                global_words,
-    input data_t     [ NUM_PORTS-1:0][  PORT_RW-1:0] port_words,
-    input data_t                                     free_low,
-    input logic      [UPD_FRAC_W-1:0]                upd_frac,
-    input irq_word_t                                 irq_status,
-    input logic      [  COUNTERS-1:0][COUNTER_W-1:0] counter_values,
+    input data_t     [               GLOBAL_RW-1:0]                global_words,
+    input data_t     [               NUM_PORTS-1:0][  PORT_RW-1:0] port_words,
+    input data_t                                                   free_low,
+    input logic      [              UPD_FRAC_W-1:0]                upd_frac,
+    input irq_word_t                                               irq_status,
+    input logic      [counter_total(NUM_PORTS)-1:0][COUNTER_W-1:0] counter_values,
 
     // Live state
           dnd_time_bus_if.user                 bus,
@@ -50,6 +51,7 @@ module dnd_regs_read
   localparam int FREQ_HI_W = FREQ_W - DATA_W;
   localparam int PBO_SEC_HI_W = PBO_SEC_W - DATA_W;
   localparam int FILL_W = 6;
+  localparam int COUNTERS = counter_total(NUM_PORTS);
 
   typedef struct packed {
     logic [6:0]        reserved_24;
@@ -211,10 +213,19 @@ module dnd_regs_read
         map_readable[word(port_spec(port, index).addr)] = 1'b1;
       end
     end
+    for (int port = NUM_PORTS; port < MAP_PORTS; port++) begin
+      map_readable[word(port_status_addr(port))] = 1'b1;
+      for (int index = 0; index < PORT_RW; index++) begin
+        map_readable[word(port_spec(port, index).addr)] = 1'b1;
+      end
+    end
 
     // Counters
     for (int index = 0; index < COUNTERS; index++) begin
       map_data[word(counter_addr(index))] = DATA_W'(counter_values[index]);
+      map_readable[word(counter_addr(index))] = 1'b1;
+    end
+    for (int index = COUNTERS; index < counter_total(MAP_PORTS); index++) begin
       map_readable[word(counter_addr(index))] = 1'b1;
     end
   end

@@ -1,14 +1,15 @@
 // Write decode, the read-write words, the staged low words and the command pulses.
 // We decode the address while it is captured at the AW handshake and keep it as a one-hot
 // block and offset, so the apply cycle only ANDs the held decode with the write enable.
-// Every write, strobe and clear takes effect on the edge that ends the apply cycle.
+// Every write, strobe and clear takes effect on the edge that ends the apply cycle. The
+// blocks of ports that a smaller build leaves out decode as usual and store nothing.
 module dnd_regs_write
   import dnd_pkg::*;
   import dnd_regs_pkg::*;
 #(
     // The build's own port count overrides the package's shipped count on purpose
     /* verilator lint_off VARHIDDEN */
-    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
+    parameter int NUM_PORTS  = dnd_pkg::NUM_PORTS,
     /* verilator lint_on VARHIDDEN */
     parameter int AXI_ADDR_W = 12
 ) (
@@ -27,14 +28,14 @@ module dnd_regs_write
     output logic               wr_error,
 
     // Register contents
-    output data_t     [ GLOBAL_RW-1:0]              global_words,
-    output data_t     [ NUM_PORTS-1:0][PORT_RW-1:0] port_words,
-    output data_t                                   free_low,
-    output logic      [UPD_FRAC_W-1:0]              upd_frac,
-    output logic                                    step_req,
-    output logic                                    pbo_clear,
-    output irq_word_t                               irq_clear,
-    output logic      [  COUNTERS-1:0]              counter_clear
+    output data_t     [               GLOBAL_RW-1:0]              global_words,
+    output data_t     [               NUM_PORTS-1:0][PORT_RW-1:0] port_words,
+    output data_t                                                 free_low,
+    output logic      [              UPD_FRAC_W-1:0]              upd_frac,
+    output logic                                                  step_req,
+    output logic                                                  pbo_clear,
+    output irq_word_t                                             irq_clear,
+    output logic      [counter_total(NUM_PORTS)-1:0]              counter_clear
 );
 
   typedef struct packed {
@@ -43,6 +44,11 @@ module dnd_regs_write
     logic              counter_clear;
   } command_word_t;
 
+  localparam int COUNTERS = counter_total(NUM_PORTS);
+
+  // TX_ENABLE bits of absent ports, REGEN_CTRL bits 7:0
+  localparam data_t TX_ABSENT = DATA_W'({MAP_PORTS{1'b1}}) & ~DATA_W'({NUM_PORTS{1'b1}});
+
   // Map decode
   function automatic logic is_writable(word_t target);
     logic found;
@@ -50,12 +56,12 @@ module dnd_regs_write
     for (int index = 0; index < GLOBAL_RW; index++) begin
       found |= target == word(global_spec(index).addr);
     end
-    for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int port = 0; port < MAP_PORTS; port++) begin
       for (int index = 0; index < PORT_RW; index++) begin
         found |= target == word(port_spec(port, index).addr);
       end
     end
-    for (int index = 0; index < COUNTERS; index++) begin
+    for (int index = 0; index < counter_total(MAP_PORTS); index++) begin
       found |= target == word(counter_addr(index));
     end
     found |= target == word(ADDR_COMMAND);
@@ -83,6 +89,13 @@ module dnd_regs_write
 
   function automatic data_t merge(data_t old_value, data_t new_value, data_t mask);
     return (new_value & mask) | (old_value & ~mask);
+  endfunction
+
+  function automatic data_t global_mask(int index);
+    if (index == RW_REGEN_CTRL) begin
+      return global_spec(index).mask & ~TX_ABSENT;
+    end
+    return global_spec(index).mask;
   endfunction
 
   // Addresses above the map
@@ -153,8 +166,7 @@ module dnd_regs_write
     end else begin
       for (int index = 0; index < GLOBAL_RW; index++) begin
         if (selects(global_spec(index).addr, take_block, offset_q)) begin
-          global_words[index] <= merge(global_words[index], wr_data, wr_mask) &
-              global_spec(index).mask;
+          global_words[index] <= merge(global_words[index], wr_data, wr_mask) & global_mask(index);
         end
       end
       for (int port = 0; port < NUM_PORTS; port++) begin

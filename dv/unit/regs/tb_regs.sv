@@ -1,5 +1,7 @@
 // Register block testbench with its own register model
-module tb_regs;
+module tb_regs #(
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+);
   import dnd_pkg::*;
 
   localparam int NARROW_W = 4;
@@ -20,7 +22,8 @@ module tb_regs;
     K_STATUS,
     K_PORT_STATUS,
     K_SNAP_LO,
-    K_SNAP
+    K_SNAP,
+    K_ABSENT
   } kind_e;
 
   typedef struct {
@@ -85,6 +88,8 @@ module tb_regs;
   localparam int A_PORTS = 'h400;
   localparam int PORT_STRIDE = 'h80;
   localparam int PORT_COUNTERS = 13;
+  localparam int MAP_PORTS = 8;
+  localparam logic [31:0] PORT_BITS = 32'((1 << NUM_PORTS) - 1);
 
   localparam int IRQ_SELECT_CHANGE = 0;
   localparam int IRQ_STEP = 1;
@@ -104,6 +109,16 @@ module tb_regs;
 
   function automatic reg_info_t reg_info(int addr);
     int offset;
+    if (addr >= A_PORTS + NUM_PORTS * PORT_STRIDE && addr < A_PORTS + MAP_PORTS * PORT_STRIDE) begin
+      offset = (addr - A_PORTS) % PORT_STRIDE;
+      case (offset)
+        'h00, 'h04, 'h08: return '{K_ABSENT, 32'h0, 32'h0};
+        'h0C: return '{K_PORT_STATUS, 32'h0, 32'h0};
+        default:
+        if (offset >= 'h10 && offset <= 'h40) return '{K_RC, 32'h0, 32'h0};
+        else return '{K_NONE, 32'h0, 32'h0};
+      endcase
+    end
     if (addr >= A_PORTS && addr < A_PORTS + NUM_PORTS * PORT_STRIDE) begin
       offset = (addr - A_PORTS) % PORT_STRIDE;
       case (offset)
@@ -120,7 +135,7 @@ module tb_regs;
     end
     case (addr)
       A_ID: return '{K_CONST, 32'h0, 32'h444E_4401};
-      A_BUILD: return '{K_CONST, 32'h0, 32'h0000_0803};
+      A_BUILD: return '{K_CONST, 32'h0, 32'h0000_0003 | 32'(NUM_PORTS) << 8};
       A_COMMAND: return '{K_WO, 32'h3, 32'h0};
       A_CTRL: return '{K_RW, 32'h3, 32'h0};
       A_STATUS: return '{K_STATUS, 32'h0, 32'h0};
@@ -157,7 +172,8 @@ module tb_regs;
       A_PPS_WIDTH: return '{K_RW, 32'h00FF_FFFF, 32'd600_000};
       A_TICK_PERIOD: return '{K_RW, 32'h3FFF_FFFF, 32'd1_000_000};
       A_REGEN_RATE: return '{K_RW, 32'h1F, 32'd0};
-      A_REGEN_CTRL: return '{K_RW, 32'h0F7F_FFFF, {4'd0, 4'd0, 1'b0, 7'd32, 8'd0, 8'd0}};
+      A_REGEN_CTRL:
+      return '{K_RW, 32'h0F7F_FF00 | PORT_BITS, {4'd0, 4'd0, 1'b0, 7'd32, 8'd0, 8'd0}};
       default: return '{K_NONE, 32'h0, 32'h0};
     endcase
   endfunction
@@ -196,9 +212,9 @@ module tb_regs;
 
   // Interfaces, the narrow instance sees the same inputs
   dnd_time_bus_if bus ();
-  dnd_sel_if sel ();
-  dnd_csr_if csr ();
-  dnd_csr_if csr_n ();
+  dnd_sel_if #(.NUM_PORTS(NUM_PORTS)) sel ();
+  dnd_csr_if #(.NUM_PORTS(NUM_PORTS)) csr ();
+  dnd_csr_if #(.NUM_PORTS(NUM_PORTS)) csr_n ();
 
   // Bus model, a new value every cycle as a function of the cycle count
   function automatic time_t bus_time(longint c);
@@ -292,7 +308,9 @@ module tb_regs;
   assign sel.window_clear = '0;
 
   // Devices under test
-  dnd_regs u_dut (
+  dnd_regs #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_dut (
       .clk          (clk),
       .rst          (rst),
       .s_axi_awvalid(awvalid),
@@ -321,6 +339,7 @@ module tb_regs;
   );
 
   dnd_regs #(
+      .NUM_PORTS(NUM_PORTS),
       .COUNTER_W(NARROW_W)
   ) u_dut_narrow (
       .clk          (clk),
@@ -632,7 +651,11 @@ module tb_regs;
         return expected_count[addr] > 32'hFFFF_FFFF ? 32'hFFFF_FFFF : 32'(expected_count[addr]);
       end
       K_STATUS: return status_word();
-      K_PORT_STATUS: return port_status_word((addr - A_PORTS) / PORT_STRIDE);
+      K_PORT_STATUS: begin
+        int port = (addr - A_PORTS) / PORT_STRIDE;
+        return port < NUM_PORTS ? port_status_word(port) : 32'h0;
+      end
+      K_ABSENT: return 32'h0;
       K_SNAP_LO: begin
         take_snapshot(addr, ar_cyc + 1);
         return snap[addr];
@@ -1133,6 +1156,11 @@ module tb_regs;
 
     servo_hold_busy = 1'b0;
 
+    // STEP_NS bits 31:30 are ignored and read as zero
+    write_ok(A_STEP_NS, 32'hC000_0000 | 32'd123_456_789);
+    read_expect(A_STEP_NS, 32'd123_456_789, OKAY, "STEP_NS bits 31:30 ignored");
+    check(csr.sw_cmd.step.ns == 30'd123_456_789, "step ns from bits 29:0");
+
     // PBO clear pulse and a zero-strobe step commit
     pulses = pbo_pulses;
     axi_write(A_COMMAND, 32'h2, 4'hF, resp, b_rise);
@@ -1156,6 +1184,7 @@ module tb_regs;
   endfunction
 
   localparam int COUNTERS = GLOBAL_COUNTERS + NUM_PORTS * PORT_COUNTERS;
+  localparam int CLEAR_PORT = NUM_PORTS > 5 ? 5 : NUM_PORTS - 1;
   logic [NUM_PORTS-1:0] failed_before = '0;
 
   always @(posedge clk) begin
@@ -1269,19 +1298,19 @@ module tb_regs;
       fork
         begin
           for (int n = 0; n < 60; n++) begin
-            rx_events[5].duplicate = 1'b1;
+            rx_events[CLEAR_PORT].duplicate = 1'b1;
             @(negedge clk);
           end
-          rx_events[5].duplicate = 1'b0;
+          rx_events[CLEAR_PORT].duplicate = 1'b0;
         end
         begin
           repeat (20) @(negedge clk);
-          axi_write(counter_addr(GLOBAL_COUNTERS + 5 * PORT_COUNTERS + 4), 32'h0, 4'hF, resp2,
-                    clear_rise, 0, 0);
+          axi_write(counter_addr(GLOBAL_COUNTERS + CLEAR_PORT * PORT_COUNTERS + 4), 32'h0, 4'hF,
+                    resp2, clear_rise, 0, 0);
         end
       join
       repeat (3) @(negedge clk);
-      axi_read(counter_addr(GLOBAL_COUNTERS + 5 * PORT_COUNTERS + 4), data, resp2, ar_cyc);
+      axi_read(counter_addr(GLOBAL_COUNTERS + CLEAR_PORT * PORT_COUNTERS + 4), data, resp2, ar_cyc);
       // Input cycles first_cycle .. first_cycle + 59 had events, the clear took effect on the
       // edge before bvalid, counting the event of input cycle clear_rise - 2 after the clear
       check(data == 32'(first_cycle + 59 - (clear_rise - 2) + 1), $sformatf(
@@ -1289,7 +1318,7 @@ module tb_regs;
             data,
             first_cycle + 59 - (clear_rise - 2) + 1
             ));
-      expected_count[counter_addr(GLOBAL_COUNTERS+5*PORT_COUNTERS+4)] =
+      expected_count[counter_addr(GLOBAL_COUNTERS+CLEAR_PORT*PORT_COUNTERS+4)] =
           first_cycle + 59 - (clear_rise - 2) + 1;
     end
     counting = 1'b1;
@@ -1322,9 +1351,9 @@ module tb_regs;
         IRQ_LOCK_LOST: servo_events.lock_lost = 1'b1;
         IRQ_REAL_STEP: servo_events.real_step = 1'b1;
         IRQ_SECONDS_STEP: servo_events.seconds_step = 1'b1;
-        IRQ_PORT_FAILED: port_failed[$urandom_range(7, 0)] = 1'b1;
-        IRQ_TX_REFUSED: tx_refuse[$urandom_range(7, 0)] = 1'b1;
-        default: babbling[$urandom_range(7, 0)] = 1'b1;
+        IRQ_PORT_FAILED: port_failed[$urandom_range(NUM_PORTS-1, 0)] = 1'b1;
+        IRQ_TX_REFUSED: tx_refuse[$urandom_range(NUM_PORTS-1, 0)] = 1'b1;
+        default: babbling[$urandom_range(NUM_PORTS-1, 0)] = 1'b1;
       endcase
       @(negedge clk);
       idle_events();
@@ -1421,6 +1450,34 @@ module tb_regs;
     read_expect(A_IRQ_STATUS, 32'h0, OKAY, "all cleared");
   endtask
 
+  // Blocks of ports the build leaves out answer as usual, read zero and keep nothing
+  task automatic test_absent_ports();
+    logic [1:0] resp;
+    longint b_rise;
+    if (NUM_PORTS == MAP_PORTS) begin
+      failures++;
+      $error("absent_ports needs a build with fewer than %0d ports", MAP_PORTS);
+      return;
+    end
+    max_delay  = 1;
+    resp_delay = 1;
+    for (int p = NUM_PORTS; p < MAP_PORTS; p++) begin
+      for (int offset = 0; offset < PORT_STRIDE; offset += 4) begin
+        int addr = port_addr(p, offset);
+        logic [1:0] resp_expected = (offset <= 'h40 && offset != 'h0C) ? OKAY : SLVERR;
+        axi_write(addr, 32'hFFFF_FFFF, 4'hF, resp, b_rise);
+        check(resp == resp_expected, $sformatf(
+              "absent port write 0x%03x answered %0d, expected %0d", addr, resp, resp_expected));
+        read_expect(addr, 32'h0, offset <= 'h40 ? OKAY : SLVERR, "absent port read");
+      end
+    end
+    @(negedge clk);
+    check_cfg();
+    write_ok(A_REGEN_CTRL, 32'hFFFF_FFFF);
+    read_expect(A_REGEN_CTRL, 32'h0F7F_FF00 | PORT_BITS, OKAY, "TX_ENABLE of absent ports");
+    read_expect(A_BUILD, 32'h0000_0003 | 32'(NUM_PORTS) << 8, OKAY, "BUILD port count");
+  endtask
+
   // Run
   initial begin
     string test_name;
@@ -1443,6 +1500,7 @@ module tb_regs;
       "step": test_step();
       "counters": test_counters();
       "irq": test_irq();
+      "absent_ports": test_absent_ports();
       default: begin
         failures++;
         $error("unknown test %s", test_name);
