@@ -8,11 +8,12 @@ RTL_F := rtl/dnd.f
 BUILD := build
 JOBS ?= $(shell nproc)
 
-# Shipped builds and their top parameters
-BUILDS := default nodrift noregen
+# Checked builds and their top parameters (the first three ship)
+BUILDS := default nodrift noregen twoport
 PARAMS_default :=
 PARAMS_nodrift := DRIFT_EN=0
 PARAMS_noregen := REGEN_EN=0
+PARAMS_twoport := NUM_PORTS=2
 
 UNIT_SUITES := $(patsubst %/tests.txt,%,$(sort $(wildcard dv/unit/*/tests.txt)))
 TOP_SUITES := $(patsubst %/tests.txt,%,$(wildcard dv/top/tests.txt))
@@ -27,7 +28,7 @@ all: lint test elab
 
 lint:
 	@set -e; for build in $(BUILDS); do \
-	  case $$build in default) params="";; nodrift) params="$(PARAMS_nodrift)";; noregen) params="$(PARAMS_noregen)";; esac; \
+	  case $$build in default) params="";; nodrift) params="$(PARAMS_nodrift)";; noregen) params="$(PARAMS_noregen)";; twoport) params="$(PARAMS_twoport)";; esac; \
 	  echo "lint: $$build (Verilator -Wall)"; \
 	  $(VERILATOR_LINT) $${params:+-G$$params} -f $(RTL_F); \
 	  echo "lint: $$build (slang)"; \
@@ -46,7 +47,7 @@ model-selftest:
 
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for build in $(BUILDS); do \
-	  case $$build in default) params="";; nodrift) params="$(PARAMS_nodrift)";; noregen) params="$(PARAMS_noregen)";; esac; \
+	  case $$build in default) params="";; nodrift) params="$(PARAMS_nodrift)";; noregen) params="$(PARAMS_noregen)";; twoport) params="$(PARAMS_twoport)";; esac; \
 	  echo "elab: $$build"; \
 	  $(ELAB_CMD) $${params:+$(ELAB_PARAM) $$params} -f $(RTL_F); \
 	done
