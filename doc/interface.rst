@@ -3,8 +3,8 @@ Dornoch-DPLL interface specification
 
 Dornoch-DPLL keeps the time of day of an 8-port routing switch. It runs on one 600 MHz
 clock, which is also the time base, so every timestamp has one-cycle resolution
-(5/3 ns). The port count is the NUM_PORTS parameter. Every shipped build has eight ports,
-and builds with two or four ports exist for formal proofs and short top-level tests. This page specifies what is seen at the ports and registers, fully enough to
+(5/3 ns). The port count is the NUM_PORTS parameter, a power of two from 2 to 8, and
+every shipped build has eight ports. This page specifies what is seen at the ports and registers, fully enough to
 verify the block from it. Where two requests can meet on one address or resource it
 gives the outcome, or says that the order is free.
 
