@@ -14,6 +14,12 @@ ELAB_PARAM = -G
 # A line of this form in a simulator log means the sources did not build
 SIM_BUILD_ERROR_RE := ^[^ :]+:[0-9]+: error:
 
+# Synthesis of one build: TOP FILE_LIST SDC OUT_DIR LIB_DIR THREADS RESET [NAME=VALUE ..].
+# abc writes its scratch files below TMPDIR.
+SYN_CMD = TMPDIR=$${TMPDIR:-/tmp} gatesyn tools/synth.tcl
+SYN_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_THREADS ?= 4
+
 .PHONY: tools-check
 tools-check:
 	@for tool in poppy gatesyn; do \
