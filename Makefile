@@ -1,4 +1,4 @@
-# Dornoch-DPLL make targets: lint, test, elab (run by CI), model, mutants
+# Dornoch-DPLL make targets: lint, test, elab (run by CI), model, mutants, synth
 include tools/tools.mk
 
 .DEFAULT_GOAL := all
@@ -21,7 +21,7 @@ SUITES ?= $(UNIT_SUITES) $(TOP_SUITES)
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module dnd_top
 SLANG_LINT := slang --top dnd_top --error-limit=20
 
-.PHONY: all lint test elab model mutants mutants-table model-selftest clean
+.PHONY: all lint test elab model mutants mutants-table model-selftest synth clean
 
 all: lint test elab
 
@@ -58,6 +58,17 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim="$(SIM_CMD)" \
 	  --random-init="$(SIM_RANDOM_INIT)" --param="$(SIM_PARAM)" \
 	  --build-error="$(SIM_BUILD_ERROR_RE)" --build $(BUILD)/mutants --jobs $(JOBS)
+
+synth:
+	@set -eo pipefail; for build in $(BUILDS); do \
+	  case $$build in default) params="";; nodrift) params="$(PARAMS_nodrift)";; noregen) params="$(PARAMS_noregen)";; esac; \
+	  echo "synth: $$build"; mkdir -p $(BUILD)/synth/$$build; \
+	  $(SYN_CMD) dnd_top $(RTL_F) syn/dnd.sdc $(BUILD)/synth/$$build $(SYN_LIB_DIR) $(SYN_THREADS) rst_n $$params \
+	    > $(BUILD)/synth/$$build/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$$build/synth.log; exit 1; }; \
+	done
+	@set -o pipefail; status=0; for build in $(BUILDS); do \
+	  $(PYTHON) syn/synth_report.py $(BUILD)/synth/$$build | tee $(BUILD)/synth/$$build/summary.txt || status=1; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD)
