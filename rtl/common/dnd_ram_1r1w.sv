@@ -46,9 +46,8 @@ module dnd_ram_1r1w #(
     logic [MACRO_ADDR_W-1:0] waddr_macro;
     logic [MACRO_ADDR_W-1:0] raddr_macro;
 
-    initial begin
-      assert (DEPTH <= MACRO_DEPTH)
-      else $fatal(1, "dnd_ram_1r1w: depth %0d needs more than one macro row", DEPTH);
+    if (DEPTH > MACRO_DEPTH) begin : g_depth_check
+      $fatal(1, "dnd_ram_1r1w: depth %0d needs more than one macro row", DEPTH);
     end
 
     assign wdata_padded = PADDED'(wdata);
