@@ -158,7 +158,7 @@ module dnd_tick_gen
 
   // Re-seed datapath
   logic [COUNT_W-1:0] seed_count;
-  logic [NS_W-1:0] seed_ns;
+  logic [TICK_W-1:0] tick_base;
   logic [NS_W-1:0] tick_dividend;
   logic [NS_W-1:0] tick_rem;
   logic [TICK_W-1:0] tick_seed;
@@ -202,7 +202,7 @@ module dnd_tick_gen
   // Divider registers are written at the start of every re-seed, so they need no reset
   always_ff @(posedge clk) begin
     if (seed_start) begin
-      seed_ns <= start_ns;
+      tick_base <= TICK_W'(start_ns) + TICK_W'(cfg_period);
       tick_dividend <= start_ns;
       tick_rem <= '0;
       grid_a <= start_a;
@@ -220,7 +220,7 @@ module dnd_tick_gen
         end
       end
       if (seed_count == COUNT_W'(TICK_SUM_AT)) begin
-        tick_seed <= TICK_W'(seed_ns) - TICK_W'(tick_rem) + TICK_W'(period);
+        tick_seed <= tick_base - TICK_W'(tick_rem);
       end
 
       // Grid remainder by the odd factor, then the next grid time
