@@ -9,11 +9,11 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 # Port groups
 set link_inputs [get_ports {rx_valid* rx_channel* rx_payload* rx_error* rx_strobe* tx_commit* tx_refuse*}]
 set link_outputs [get_ports {tx_valid* tx_channel* tx_payload* tx_launch* time_valid time_sec* time_ns*
-                             time_frac* time_cycle* pps tick irq}]
+                             time_frac* time_cycle* pps tick}]
 set axi_inputs [get_ports {s_axi_awvalid s_axi_awaddr* s_axi_awprot* s_axi_wvalid s_axi_wdata* s_axi_wstrb*
                            s_axi_bready s_axi_arvalid s_axi_araddr* s_axi_arprot* s_axi_rready}]
 set axi_outputs [get_ports {s_axi_awready s_axi_wready s_axi_bvalid s_axi_bresp* s_axi_arready s_axi_rvalid
-                            s_axi_rdata* s_axi_rresp*}]
+                            s_axi_rdata* s_axi_rresp* irq}]
 set reset_input [get_ports rst_n]
 
 # Link side budget
