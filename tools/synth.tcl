@@ -36,9 +36,9 @@ set_reset_inputs $reset
 set_design_rules -same_polarity
 read_sdc $sdc
 
-# We aim at 90% of the period to leave room for placement and routing, and build the
+# We aim at 85% of the period to leave room for placement and routing, and build the
 # buffer trees of wide nets here, so that the timing report sees them.
-set_layout_estimate -figures {aim 0.9 hand_over 0}
+set_layout_estimate -figures {aim 0.85 hand_over 0}
 synthesize
 
 # Reports
