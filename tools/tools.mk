@@ -19,3 +19,4 @@ tools-check:
 	@for tool in poppy gatesyn; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+include tools/pnr.mk
