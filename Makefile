@@ -61,3 +61,6 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# Layout of the unit harnesses on ASAP7 (outside CI)
+include pnr/pnr.mk
