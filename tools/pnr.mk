@@ -17,6 +17,10 @@ PNR_SYNTH_CMD = gatesyn --threads $(PNR_THREADS) --same-polarity \
 PNR_SYNTH_SDC = --sdc
 PNR_SYNTH_STAGES = --stages
 PNR_SYNTH_PARAM = -G
+PNR_SYNTH_KEEP_UNITS = --hierarchical --keep-ports
+
+# Gate-level simulation with the kit's cell models, whose timing checks are left out
+PNR_GATE_SIM_OPTS = -nospecify
 
 # Stock OpenROAD flow with the router in place of openroad
 PNR_ROUTER = $(shell command -v laypnr)
