@@ -1,6 +1,7 @@
 # Layout of the unit harnesses: synthesis, the stock flow, equivalence, reports
 
-PNR_UNITS ?= time_counter loop_filter
+PNR_UNITS ?= time_counter tick_gen ingress_port merge_queue servo phase_detector \
+  outlier_gate loop_filter holdover source_select regenerator regs
 PNR_BUILD := $(BUILD)/pnr
 PNR_CONFIG := $(abspath pnr/config.mk)
 PNR_SDC := $(abspath pnr/dnd_unit.sdc)
@@ -16,8 +17,10 @@ pnr_flow_args = DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(call pnr_work,$(1)) \
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 .SECONDARY:
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	$(MAKE) pnr-report
+# Every unit is taken as far as it goes before the report, which fails on any miss
+pnr:
+	status=0; $(MAKE) -k $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	$(MAKE) pnr-report || status=1; exit $$status
 
 pnr-report:
 	$(PYTHON) pnr/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_UNITS))
@@ -25,23 +28,24 @@ pnr-report:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_BUILD)/%/eq.pass
 
 # Synthesis of one harness
-$(PNR_BUILD)/%/synth/netlist.v: pnr/dnd_%_pnr.sv $(PNR_SDC) $(RTL_F) | pnr-tools-check
+$(PNR_BUILD)/%/synth/netlist.v: pnr/harness/dnd_%_pnr.sv $(PNR_SDC) $(RTL_F) | pnr-tools-check
 	rm -rf $(PNR_BUILD)/$*/synth
 	mkdir -p $(PNR_BUILD)/$*/synth
 	$(PNR_SYNTH_CMD) --top $(call pnr_top,$*) $(PNR_SYNTH_SDC) $(PNR_SDC) \
 	  $(PNR_SYNTH_STAGES) $(PNR_BUILD)/$*/synth/stages -o $@.tmp \
-	  -f $(RTL_F) pnr/dnd_$*_pnr.sv > $(PNR_BUILD)/$*/synth/synth.log 2>&1
+	  -f $(RTL_F) pnr/harness/dnd_$*_pnr.sv > $(PNR_BUILD)/$*/synth/synth.log 2>&1
 	mv $@.tmp $@
 
 # Place and route
 # The netlist and SDC are placed where the flow's synthesis would leave them and
-# named to make with -o, so the flow starts from them and never resynthesizes.
+# named to make with -o, so the flow starts from them and never resynthesizes. The
+# flow runs serially, because its make rules race under a job server.
 $(PNR_BUILD)/%/flow.done: $(PNR_BUILD)/%/synth/netlist.v pnr/config.mk pnr/reset_hold_off.tcl pnr/reset_release.tcl pnr/final_report.tcl
 	rm -rf $(addprefix $(call pnr_work,$*)/,results logs reports objects) $@
 	mkdir -p $(call pnr_results,$*)
 	cp $(PNR_BUILD)/$*/synth/netlist.v $(call pnr_results,$*)/1_2_yosys.v
 	cp $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
-	$(PNR_FLOW_CMD) $(call pnr_flow_args,$*) \
+	$(PNR_FLOW_CMD) -j1 $(call pnr_flow_args,$*) \
 	  -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc finish \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1
 	touch $@
@@ -53,8 +57,37 @@ $(PNR_BUILD)/%/eq.pass: $(PNR_BUILD)/%/flow.done
 	cp -r $(PNR_BUILD)/$*/synth/stages $(PNR_BUILD)/$*/eq/in/stages
 	cp $(call pnr_results,$*)/6_final.v $(PNR_BUILD)/$*/eq/in/net.v
 	$(PNR_REF_CMD) --top $(call pnr_top,$*) -o $(PNR_BUILD)/$*/eq/in/ref.v \
-	  -f $(RTL_F) pnr/dnd_$*_pnr.sv > $(PNR_BUILD)/$*/eq/ref.log 2>&1
+	  -f $(RTL_F) pnr/harness/dnd_$*_pnr.sv > $(PNR_BUILD)/$*/eq/ref.log 2>&1
 	$(PNR_EQ_JOB_CMD) $(call pnr_top,$*) $(PNR_LIBS) > $(PNR_BUILD)/$*/eq/job.yaml
 	cd $(PNR_BUILD)/$*/eq && $(PNR_EQ_CMD) job.yaml > run.log 2>&1 \
 	  || { echo "equivalence of $* not proved, see $(PNR_BUILD)/$*/eq/run.log"; exit 1; }
 	touch $@
+
+# Gate-level smoke run of the default build
+# Synthesis keeps the units and their ports, so that the stand-in dnd_top can drive
+# the interface instances that the testbench's trace reads inside the block.
+PNR_GATE := $(PNR_BUILD)/gate
+PNR_TOP_SDC ?= syn/dnd.sdc
+PNR_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+PNR_CELL_MODELS = $(sort $(wildcard $(PNR_CELL_DIR)/*RVT*.v)) $(PNR_CELL_DIR)/empty.v
+
+.PHONY: pnr-gate
+
+pnr-gate: $(PNR_GATE)/netlist.v
+	$(PYTHON) pnr/make_shim.py $< $(PNR_GATE)/dnd_top_shim.sv
+	rm -rf $(PNR_GATE)/top $(PNR_GATE)/runs
+	mkdir -p $(PNR_GATE)/top
+	{ grep -E '_pkg\.sv$$|^rtl/if/' $(RTL_F); \
+	  printf '%s\n' $(PNR_CELL_MODELS) $< pnr/gate/dnd_gate_known_chk.sv $(PNR_GATE)/dnd_top_shim.sv; \
+	  grep -v -E '^-f rtl/|^dv/checkers/' dv/top/tb.f; } > $(PNR_GATE)/top/tb.f
+	grep -E '^smoke[[:space:]]+[0-9]+[[:space:]]+@check_trace$$' dv/top/tests.txt > $(PNR_GATE)/top/tests.txt
+	$(PYTHON) dv/scripts/run_tests.py $(PNR_GATE)/top --sim="$(SIM_CMD) $(PNR_GATE_SIM_OPTS)" \
+	  --random-init="$(SIM_RANDOM_INIT)" --param="$(SIM_PARAM)" \
+	  --build $(PNR_GATE)/runs --jobs 1
+
+$(PNR_GATE)/netlist.v: $(RTL_F) $(PNR_TOP_SDC) | pnr-tools-check
+	mkdir -p $(PNR_GATE)
+	$(PNR_SYNTH_CMD) $(PNR_SYNTH_KEEP_UNITS) --top dnd_top $(PNR_SYNTH_SDC) $(PNR_TOP_SDC) \
+	  -o $@.tmp -f $(RTL_F) > $(PNR_GATE)/synth.log 2>&1
+	sed 's/^module dnd_top(/module dnd_top_netlist(/' $@.tmp > $@
+	rm $@.tmp

@@ -81,6 +81,17 @@ def drc_count(reports, logs):
     return count
 
 
+def proof(path):
+    """Verdict of the equivalence proof; only an exit of 0 with EQUIVALENT passes."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    report = json.loads(path.read_text())
+    if "verdict" not in report or "exit_code" not in report:
+        raise ReportError(f"{path}: no verdict")
+    return "proved" if report["verdict"] == "EQUIVALENT" and report["exit_code"] == 0 \
+        else str(report["verdict"]).lower()
+
+
 def unit_figures(unit_dir):
     name = unit_dir.name
     reports = unit_dir / "reports" / "asap7" / name / "base"
@@ -95,6 +106,7 @@ def unit_figures(unit_dir):
             figures[f"{corner}_{check}_wns"] = worst[0]
             figures[f"{corner}_{check}_tns"] = sum(slack for slack in violators if slack < 0)
     figures["drc"] = drc_count(reports, logs)
+    figures["proof"] = proof(unit_dir / "eq" / "report.json")
     figures.update(summary(reports / "6_summary.rpt"))
     return figures
 
@@ -107,6 +119,8 @@ def misses(figures):
                 found.append(f"{check} slack {figures[f'{corner}_{check}_wns']:.2f} ps at {corner}")
     if figures["drc"]:
         found.append(f"{figures['drc']} DRC violations")
+    if figures["proof"] != "proved":
+        found.append(f"equivalence {figures['proof']}")
     if figures["unrouted_nets"]:
         found.append(f"{figures['unrouted_nets']} unrouted nets")
     return found
@@ -119,8 +133,8 @@ def main():
     args = parser.parse_args()
 
     header = ("unit", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "unrouted",
-              "cells", "area um2", "util %")
-    print("{:<16}{:>20}{:>20}{:>20}{:>20}{:>6}{:>10}{:>8}{:>10}{:>8}".format(*header))
+              "cells", "area um2", "util %", "proof")
+    print("{:<16}{:>20}{:>20}{:>20}{:>20}{:>6}{:>10}{:>8}{:>10}{:>8}{:>12}".format(*header))
     print("{:<16}{:>20}{:>20}{:>20}{:>20}".format("", *["WNS / TNS ps"] * 4))
     failed = 0
     table = []
@@ -134,9 +148,9 @@ def main():
         table.append(figures)
         pairs = [f"{figures[f'{c}_{k}_wns']:.1f} / {figures[f'{c}_{k}_tns']:.1f}"
                  for c in CORNERS for k in CHECKS]
-        print("{:<16}{:>20}{:>20}{:>20}{:>20}{:>6}{:>10}{:>8}{:>10.1f}{:>8.1f}".format(
+        print("{:<16}{:>20}{:>20}{:>20}{:>20}{:>6}{:>10}{:>8}{:>10.1f}{:>8.1f}{:>12}".format(
             figures["unit"], *pairs, figures["drc"], figures["unrouted_nets"], figures["cells"],
-            figures["area_um2"], figures["utilization_pct"]))
+            figures["area_um2"], figures["utilization_pct"], figures["proof"]))
         for miss in misses(figures):
             print(f"{figures['unit']}: FAIL: {miss}")
             failed += 1
