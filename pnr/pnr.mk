@@ -70,6 +70,7 @@ PNR_GATE := $(PNR_BUILD)/gate
 PNR_TOP_SDC ?= syn/dnd.sdc
 PNR_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 PNR_CELL_MODELS = $(sort $(wildcard $(PNR_CELL_DIR)/*RVT*.v)) $(PNR_CELL_DIR)/empty.v
+PNR_GATE_TIMEOUT ?= 14400
 
 .PHONY: pnr-gate
 
@@ -83,7 +84,7 @@ pnr-gate: $(PNR_GATE)/netlist.v
 	grep -E '^smoke[[:space:]]+[0-9]+[[:space:]]+@check_trace$$' dv/top/tests.txt > $(PNR_GATE)/top/tests.txt
 	$(PYTHON) dv/scripts/run_tests.py $(PNR_GATE)/top --sim="$(SIM_CMD) $(PNR_GATE_SIM_OPTS)" \
 	  --random-init="$(SIM_RANDOM_INIT)" --param="$(SIM_PARAM)" \
-	  --build $(PNR_GATE)/runs --jobs 1
+	  --build $(PNR_GATE)/runs --jobs 1 --timeout $(PNR_GATE_TIMEOUT)
 
 $(PNR_GATE)/netlist.v: $(RTL_F) $(PNR_TOP_SDC) | pnr-tools-check
 	mkdir -p $(PNR_GATE)

@@ -81,10 +81,15 @@ def drc_count(reports, logs):
     return count
 
 
-def proof(path):
+def proof(eq_dir, netlist):
     """Verdict of the equivalence proof; only an exit of 0 with EQUIVALENT passes."""
+    path = eq_dir / "report.json"
     if not path.is_file():
         raise ReportError(f"missing report {path}")
+    if not netlist.is_file():
+        raise ReportError(f"missing netlist {netlist}")
+    if path.stat().st_mtime < netlist.stat().st_mtime:
+        raise ReportError(f"{path} is older than the routed netlist")
     report = json.loads(path.read_text())
     if "verdict" not in report or "exit_code" not in report:
         raise ReportError(f"{path}: no verdict")
@@ -93,35 +98,51 @@ def proof(path):
 
 
 def unit_figures(unit_dir):
+    """Figures of one unit and the errors met while reading them."""
     name = unit_dir.name
     reports = unit_dir / "reports" / "asap7" / name / "base"
     logs = unit_dir / "logs" / "asap7" / name / "base"
+    results = unit_dir / "results" / "asap7" / name / "base"
     figures = {"unit": name}
+    errors = []
     for corner in CORNERS:
         for check in CHECKS:
-            worst = path_slacks(reports / f"6_{corner}_{check}_worst.rpt")
-            violators = path_slacks(reports / f"6_{corner}_{check}_violators.rpt")
-            if not worst:
-                raise ReportError(f"{reports}: no {check} path at {corner}")
-            figures[f"{corner}_{check}_wns"] = worst[0]
-            figures[f"{corner}_{check}_tns"] = sum(slack for slack in violators if slack < 0)
-    figures["drc"] = drc_count(reports, logs)
-    figures["proof"] = proof(unit_dir / "eq" / "report.json")
-    figures.update(summary(reports / "6_summary.rpt"))
-    return figures
+            try:
+                worst = path_slacks(reports / f"6_{corner}_{check}_worst.rpt")
+                violators = path_slacks(reports / f"6_{corner}_{check}_violators.rpt")
+                if not worst:
+                    raise ReportError(f"{reports}: no {check} path at {corner}")
+                figures[f"{corner}_{check}_wns"] = worst[0]
+                figures[f"{corner}_{check}_tns"] = sum(slack for slack in violators if slack < 0)
+            except ReportError as error:
+                errors.append(str(error))
+    sections = (("drc", lambda: drc_count(reports, logs)),
+                ("proof", lambda: proof(unit_dir / "eq", results / "6_final.v")),
+                ("summary", lambda: summary(reports / "6_summary.rpt")))
+    for key, reader in sections:
+        try:
+            value = reader()
+        except ReportError as error:
+            errors.append(str(error))
+            continue
+        if key == "summary":
+            figures.update(value)
+        else:
+            figures[key] = value
+    return figures, errors
 
 
 def misses(figures):
     found = []
     for corner in CORNERS:
         for check in CHECKS:
-            if figures[f"{corner}_{check}_wns"] < 0:
+            if figures.get(f"{corner}_{check}_wns", 0) < 0:
                 found.append(f"{check} slack {figures[f'{corner}_{check}_wns']:.2f} ps at {corner}")
-    if figures["drc"]:
+    if figures.get("drc"):
         found.append(f"{figures['drc']} DRC violations")
-    if figures["proof"] != "proved":
+    if figures.get("proof", "proved") != "proved":
         found.append(f"equivalence {figures['proof']}")
-    if figures["unrouted_nets"]:
+    if figures.get("unrouted_nets"):
         found.append(f"{figures['unrouted_nets']} unrouted nets")
     return found
 
@@ -139,20 +160,17 @@ def main():
     failed = 0
     table = []
     for unit_dir in args.units:
-        try:
-            figures = unit_figures(unit_dir)
-        except ReportError as error:
-            print(f"{unit_dir.name}: FAIL: {error}")
-            failed += 1
-            continue
+        figures, errors = unit_figures(unit_dir)
         table.append(figures)
         pairs = [f"{figures[f'{c}_{k}_wns']:.1f} / {figures[f'{c}_{k}_tns']:.1f}"
-                 for c in CORNERS for k in CHECKS]
-        print("{:<16}{:>20}{:>20}{:>20}{:>20}{:>6}{:>10}{:>8}{:>10.1f}{:>8.1f}{:>12}".format(
-            figures["unit"], *pairs, figures["drc"], figures["unrouted_nets"], figures["cells"],
-            figures["area_um2"], figures["utilization_pct"], figures["proof"]))
-        for miss in misses(figures):
-            print(f"{figures['unit']}: FAIL: {miss}")
+                 if f"{c}_{k}_wns" in figures else "-" for c in CORNERS for k in CHECKS]
+        rest = [figures.get(key, "-") for key in ("drc", "unrouted_nets", "cells")]
+        area = [f"{figures[key]:.1f}" if key in figures else "-"
+                for key in ("area_um2", "utilization_pct")]
+        print("{:<16}{:>20}{:>20}{:>20}{:>20}{:>6}{:>10}{:>8}{:>10}{:>8}{:>12}".format(
+            figures["unit"], *pairs, *rest, *area, figures.get("proof", "-")))
+        for problem in errors + misses(figures):
+            print(f"{figures['unit']}: FAIL: {problem}")
             failed += 1
     if args.json:
         args.json.write_text(json.dumps(table, indent=2) + "\n")
