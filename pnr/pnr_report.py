@@ -155,7 +155,7 @@ def main():
 
     header = ("unit", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "unrouted",
               "cells", "area um2", "util %", "proof")
-    print("{:<16}{:>20}{:>20}{:>20}{:>20}{:>6}{:>10}{:>8}{:>10}{:>8}{:>12}".format(*header))
+    print("{:<16}{:>20}{:>20}{:>20}{:>20}{:>6}{:>10}{:>8}{:>10}{:>8} {:>18}".format(*header))
     print("{:<16}{:>20}{:>20}{:>20}{:>20}".format("", *["WNS / TNS ps"] * 4))
     failed = 0
     table = []
@@ -167,7 +167,7 @@ def main():
         rest = [figures.get(key, "-") for key in ("drc", "unrouted_nets", "cells")]
         area = [f"{figures[key]:.1f}" if key in figures else "-"
                 for key in ("area_um2", "utilization_pct")]
-        print("{:<16}{:>20}{:>20}{:>20}{:>20}{:>6}{:>10}{:>8}{:>10}{:>8}{:>12}".format(
+        print("{:<16}{:>20}{:>20}{:>20}{:>20}{:>6}{:>10}{:>8}{:>10}{:>8} {:>18}".format(
             figures["unit"], *pairs, *rest, *area, figures.get("proof", "-")))
         for problem in errors + misses(figures):
             print(f"{figures['unit']}: FAIL: {problem}")
