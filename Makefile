@@ -73,3 +73,6 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# Layout of the unit harnesses on ASAP7 (outside CI)
+include pnr/pnr.mk
