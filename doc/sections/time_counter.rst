@@ -33,8 +33,24 @@ so a new word or a step takes effect in all segments on the same logical cycle. 
 nanosecond segment can see a sum of up to 2·10^9 + 3. It forms the sum less 0, 10^9
 and 2·10^9 in parallel and keeps the one in range, with a carry of 0, 1 or 2 into the
 seconds. Seconds wrap modulo 2^48. Delay registers realign the segments, so the bus
-shows one coherent time. The parameter NS_ROLLOVER (default 10^9) replaces 10^9 in
-all of this, so that a formal harness can narrow it. It must be at least 4.
+shows one coherent time.
+
+Two parameters let a formal harness narrow the counter. Their defaults are the shipped
+values, and every build of the block uses the defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - NS_ROLLOVER
+     - 10^9
+     - replaces 10^9 in all of the above, at least 4
+   * - SEC_COUNT_W
+     - 48
+     - width of the seconds count, at least 2; the seconds wrap modulo 2^SEC_COUNT_W and
+       are zero-extended onto the 48-bit bus, and a step adds its low SEC_COUNT_W bits
 
 Time bus
 ~~~~~~~~

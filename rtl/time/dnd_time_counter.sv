@@ -7,7 +7,8 @@
 module dnd_time_counter
   import dnd_pkg::*;
 #(
-    parameter logic [NS_W-1:0] NS_ROLLOVER = NS_PER_SEC
+    parameter logic [NS_W-1:0] NS_ROLLOVER = NS_PER_SEC,
+    parameter int SEC_COUNT_W = SEC_W
 ) (
     input logic                      clk,
     input logic                      rst,
@@ -19,8 +20,8 @@ module dnd_time_counter
   // Segment layout
   localparam int FRAC_LO_W = 20;
   localparam int FRAC_HI_W = FRAC_W - FRAC_LO_W;
-  localparam int SEC_LO_W = 24;
-  localparam int SEC_HI_W = SEC_W - SEC_LO_W;
+  localparam int SEC_LO_W = SEC_COUNT_W / 2;
+  localparam int SEC_HI_W = SEC_COUNT_W - SEC_LO_W;
   localparam int FREQ_INT_W = FREQ_W - FRAC_W;
   localparam int CARRY_W = 2;
   localparam int NS_SUM_W = NS_W + 2;
@@ -181,7 +182,7 @@ module dnd_time_counter
       end
 
       {carry_sec_lo, sec_lo} <= sec_lo_sum;
-      sec_hi <= sec_hi + step_line[LAST_SEG].sec[SEC_W-1:SEC_LO_W] + SEC_HI_W'(carry_sec_lo);
+      sec_hi <= sec_hi + step_line[LAST_SEG].sec[SEC_COUNT_W-1:SEC_LO_W] + SEC_HI_W'(carry_sec_lo);
     end
   end
 
@@ -228,7 +229,7 @@ module dnd_time_counter
 
   // Gated by rst as well, because rst asserts ahead of the clock
   assign bus.valid = valid_line[LAST_SEG-1] && !rst;
-  assign bus.now.sec = {sec_hi, sec_lo_align};
+  assign bus.now.sec = SEC_W'({sec_hi, sec_lo_align});
   assign bus.now.ns = ns_align[LAST_SEG-3];
   assign bus.now.frac = {frac_hi_align[LAST_SEG-2], frac_lo_align[LAST_SEG-1]};
   assign bus.cycle = cycle_count;
