@@ -95,6 +95,33 @@ message is followed by a full-seconds message: once the time message's lock has 
 released the regenerator requests a new lock, and the full-seconds message carries the
 seconds of its own launch cycle. The full-seconds message does not move the sequence.
 
+Parameters
+~~~~~~~~~~
+
+The regenerator has parameters for a formal harness, which narrows them. Every build of
+the block uses the defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - NUM_PORTS
+     - 8
+     - transmit ports; regen_cfg.tx_enable stays 8 bits wide and its low NUM_PORTS bits
+       are used
+   * - NS_ROLLOVER
+     - 10^9
+     - nanosecond rollover, the same value as the time counter's
+   * - LEAD_MIN, LEAD_MAX
+     - 16, 64
+     - clamp range of the lead, also the largest L - bus.cycle that is still offered
+
+LEAD_MIN must be at least 10, so that a broadcast with a fresh snapshot is offered for
+two cycles or more. NS_ROLLOVER must exceed LEAD_MAX·F + 1 ns for the largest word F,
+because the build subtracts the rollover at most once.
+
 Offers
 ~~~~~~
 

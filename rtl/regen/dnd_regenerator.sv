@@ -8,8 +8,11 @@ module dnd_regenerator
 #(
     // The build's own port count overrides the package's shipped count on purpose
     /* verilator lint_off VARHIDDEN */
-    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
     /* verilator lint_on VARHIDDEN */
+    parameter logic [NS_W-1:0] NS_ROLLOVER = NS_PER_SEC,
+    parameter logic [LEAD_W-1:0] LEAD_MIN = LEAD_W'(16),
+    parameter logic [LEAD_W-1:0] LEAD_MAX = LEAD_W'(64)
 ) (
     input  logic                                               clk,
     input  logic                                               rst,
@@ -25,8 +28,6 @@ module dnd_regenerator
     input  logic                [NUM_PORTS-1:0]                tx_refuse
 );
 
-  localparam logic [LEAD_W-1:0] LEAD_MIN = LEAD_W'(16);
-  localparam logic [LEAD_W-1:0] LEAD_MAX = LEAD_W'(64);
   localparam int DIGIT_W = 16;
   localparam int SEG_W = 32;
   localparam int TOP_DIGIT_W = FREQ_W - 2 * DIGIT_W;
@@ -107,7 +108,7 @@ module dnd_regenerator
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Lock sequencing
-  assign grid_event = ticks.grid && (csr.regen_cfg.tx_enable != '0);
+  assign grid_event = ticks.grid && (csr.regen_cfg.tx_enable[NUM_PORTS-1:0] != '0);
   assign start_seconds = seconds_due_q;
   assign start = (lock_state_q == LOCK_IDLE) && !lock.grant &&
       (seconds_due_q || grid_pending_q || grid_event);
@@ -173,7 +174,7 @@ module dnd_regenerator
   always_ff @(posedge clk) begin
     if (start) begin
       kind_q <= start_seconds ? MSG_SECONDS : MSG_TIME;
-      ports_q <= csr.regen_cfg.tx_enable;
+      ports_q <= csr.regen_cfg.tx_enable[NUM_PORTS-1:0];
       channel_q <= csr.regen_cfg.channel;
       identity_q <= csr.regen_cfg.identity;
       lead_q <= lead_clamped;
@@ -234,7 +235,7 @@ module dnd_regenerator
   always_ff @(posedge clk) begin
     if (stage_q[3]) begin
       ns_sum_q  <= frac_carry_q ? ns_carry_q : ns_plain_q;
-      ns_less_q <= {1'b0, frac_carry_q ? ns_carry_q : ns_plain_q} - {1'b0, NS_PER_SEC};
+      ns_less_q <= {1'b0, frac_carry_q ? ns_carry_q : ns_plain_q} - {1'b0, NS_ROLLOVER};
     end
   end
 
