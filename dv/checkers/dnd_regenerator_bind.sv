@@ -1,5 +1,8 @@
 // Offer and launch-lock invariants bound into every dnd_regenerator
-bind dnd_regenerator dnd_regenerator_chk u_regenerator_chk (
+bind dnd_regenerator dnd_regenerator_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .LEAD_MAX (LEAD_MAX)
+) u_regenerator_chk (
     .clk       (clk),
     .rst       (rst),
     .tx_valid  (tx_valid),
@@ -10,6 +13,8 @@ bind dnd_regenerator dnd_regenerator_chk u_regenerator_chk (
     .tx_refuse (tx_refuse),
     .req       (lock.req),
     .grant     (lock.grant),
+    .bus_valid (bus.valid),
+    .bus_now   (bus.now),
     .bus_cycle (bus.cycle),
     .launch    (launch_q)
 );

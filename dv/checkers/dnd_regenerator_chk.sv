@@ -1,22 +1,30 @@
 // Offer and launch-lock invariants of dnd_regenerator
 module dnd_regenerator_chk
   import dnd_pkg::*;
-(
-    input logic                                clk,
-    input logic                                rst,
-    input logic [NUM_PORTS-1:0]                tx_valid,
-    input logic [NUM_PORTS-1:0][   CHAN_W-1:0] tx_channel,
-    input logic [NUM_PORTS-1:0][PAYLOAD_W-1:0] tx_payload,
-    input logic [NUM_PORTS-1:0][  CYCLE_W-1:0] tx_launch,
-    input logic [NUM_PORTS-1:0]                tx_commit,
-    input logic [NUM_PORTS-1:0]                tx_refuse,
-    input logic                                req,
-    input logic                                grant,
-    input logic [  CYCLE_W-1:0]                bus_cycle,
-    input logic [  CYCLE_W-1:0]                launch
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
+    /* verilator lint_on VARHIDDEN */
+    parameter logic [LEAD_W-1:0] LEAD_MAX = LEAD_W'(64)
+) (
+    input logic                                 clk,
+    input logic                                 rst,
+    input logic  [NUM_PORTS-1:0]                tx_valid,
+    input logic  [NUM_PORTS-1:0][   CHAN_W-1:0] tx_channel,
+    input logic  [NUM_PORTS-1:0][PAYLOAD_W-1:0] tx_payload,
+    input logic  [NUM_PORTS-1:0][  CYCLE_W-1:0] tx_launch,
+    input logic  [NUM_PORTS-1:0]                tx_commit,
+    input logic  [NUM_PORTS-1:0]                tx_refuse,
+    input logic                                 req,
+    input logic                                 grant,
+    input logic                                 bus_valid,
+    input time_t                                bus_now,
+    input logic  [  CYCLE_W-1:0]                bus_cycle,
+    input logic  [  CYCLE_W-1:0]                launch
 );
 
-  localparam logic [CYCLE_W-1:0] LEAD_MAX = CYCLE_W'(64);
+  // Seconds bits in a time message
+  localparam int SEC_LOW_W = 4;
 
   logic granted_q;
   logic reached_q;
@@ -43,7 +51,7 @@ module dnd_regenerator_chk
 
     offer_before_launch :
     assert property (@(posedge clk) disable iff (rst)
-        tx_valid[p] |-> (CYCLE_W'(tx_launch[p] - bus_cycle) inside {[CYCLE_W'(1) : LEAD_MAX]}));
+        tx_valid[p] |-> (CYCLE_W'(tx_launch[p] - bus_cycle) inside {[CYCLE_W'(1) : CYCLE_W'(LEAD_MAX)]}));
 
     offer_held :
     assert property (@(posedge clk) disable iff (rst)
@@ -60,6 +68,38 @@ module dnd_regenerator_chk
     assert property (@(posedge clk) disable iff (rst)
         tx_valid[p] && (tx_commit[p] || tx_refuse[p] || (bus_cycle == CYCLE_W'(tx_launch[p] - 1)))
         |=> !tx_valid[p]);
+
+    // Committed payload against the bus at its launch cycle
+    logic                         pending;
+    logic         [PAYLOAD_W-1:0] pending_payload;
+    logic         [  CYCLE_W-1:0] pending_launch;
+    logic                         at_launch;
+    time_msg_t                    time_msg;
+    seconds_msg_t                 seconds_msg;
+
+    assign at_launch = pending && (bus_cycle == pending_launch);
+    assign time_msg = pending_payload;
+    assign seconds_msg = pending_payload;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        pending <= 1'b0;
+      end else if (tx_valid[p] && tx_commit[p]) begin
+        pending <= 1'b1;
+      end else if (at_launch) begin
+        pending <= 1'b0;
+      end
+      if (tx_valid[p] && tx_commit[p]) begin
+        pending_payload <= tx_payload[p];
+        pending_launch  <= tx_launch[p];
+      end
+    end
+
+    launch_time :
+    assert property (@(posedge clk) disable iff (rst) at_launch |-> bus_valid && (
+        (time_msg.msg_type == MSG_TIME && time_msg.ns == bus_now.ns &&
+         time_msg.sec_low == bus_now.sec[SEC_LOW_W-1:0]) ||
+        (seconds_msg.msg_type == MSG_SECONDS && seconds_msg.sec == bus_now.sec)));
   end
 
 endmodule

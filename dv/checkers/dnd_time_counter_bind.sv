@@ -20,5 +20,6 @@ bind dnd_time_counter dnd_time_counter_chk #(
     .bus_cycle     (bus.cycle),
     .bus_freq      (bus.freq),
     .bus_epoch     (bus.epoch),
-    .bus_step_valid(bus.step_valid)
+    .bus_step_valid(bus.step_valid),
+    .bus_step      (bus.step)
 );

@@ -22,7 +22,8 @@ module dnd_time_counter_chk
     input logic  [CYCLE_W-1:0] bus_cycle,
     input logic  [ FREQ_W-1:0] bus_freq,
     input logic  [EPOCH_W-1:0] bus_epoch,
-    input logic                bus_step_valid
+    input logic                bus_step_valid,
+    input step_t               bus_step
 );
 
   localparam int BUS_LATENCY = 6;
@@ -143,5 +144,13 @@ module dnd_time_counter_chk
   ) + EPOCH_W'(bus_step_valid));
   a_step_in_valid :
   assert property (@(posedge clk) disable iff (rst || past_rst) bus_step_valid |-> bus_valid);
+
+  // Every step on the bus was accepted on the handshake a bus latency earlier
+  a_step_commanded :
+  assert property (@(posedge clk) disable iff (rst || past_rst) bus_step_valid |-> $past(
+      step_valid && step_ready, BUS_LATENCY
+  ) && bus_step == $past(
+      step, BUS_LATENCY
+  ));
 
 endmodule
