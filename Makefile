@@ -1,4 +1,4 @@
-# Dornoch-DPLL make targets: lint, test, elab (run by CI), model, mutants
+# Dornoch-DPLL make targets: lint, test, elab (run by CI), model, mutants, formal
 include tools/tools.mk
 
 .DEFAULT_GOAL := all
@@ -21,7 +21,7 @@ SUITES ?= $(UNIT_SUITES) $(TOP_SUITES)
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module dnd_top
 SLANG_LINT := slang --top dnd_top --error-limit=20
 
-.PHONY: all lint test elab model mutants mutants-table model-selftest clean
+.PHONY: all lint test elab model mutants mutants-table model-selftest formal clean
 
 all: lint test elab
 
@@ -58,6 +58,12 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim="$(SIM_CMD)" \
 	  --random-init="$(SIM_RANDOM_INIT)" --param="$(SIM_PARAM)" \
 	  --build-error="$(SIM_BUILD_ERROR_RE)" --build $(BUILD)/mutants --jobs $(JOBS)
+
+# Every formal/<job>/<job>.sby, proof and covers; fails on any job not proved or cover unreached
+FORMAL_JOBS ?= 2
+
+formal:
+	$(PYTHON) formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -25,7 +25,9 @@ covers the row now; a test is given as suite/test of make test.
      - time_counter/lock (a word, a step or both accepted 0 to 8 cycles before the
        request, prediction checked at every cycle of the lock), and every committed
        broadcast of the top-level tests checked against the bus at its launch cycle.
-       No formal proof yet.
+       make formal proves it for the regenerator with the counter and the lock (job
+       regen, two ports, narrowed widths, by k-induction), and proves that the time
+       never runs backward except by a commanded step (job counter).
    * - 2. The phase error was saturated at ±2.1 s while steps were applied to medians
        and PBO in full. A first acquisition 5.4 s away modulo 16 s, or a -37 s
        software step, leaves the loop open while the mode reads TRACK.

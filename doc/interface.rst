@@ -128,3 +128,5 @@ whole nanoseconds. A full-seconds message carries the seconds of its own launch 
 .. include:: sections/registers.rst
 
 .. include:: sections/reset.rst
+
+.. include:: sections/formal.rst

@@ -1,0 +1,180 @@
+Formal proofs
+-------------
+
+Two properties of the time path are proved with SymbiYosys on the shipped RTL. A
+harness in formal/<job>/<job>_harness.sv instantiates the units with narrowed
+parameters, drives their inputs freely under the interface rules and holds the
+assertions. The RTL is read as it ships, and only parameters differ. The tasks of a job
+are listed in formal/<job>/<job>.sby. Every proof task must end in an unbounded proof,
+and the cover task must reach every cover of the harness, so a harness whose
+assumptions rule out the behaviour cannot pass.
+
+``make formal`` runs every task of every job through formal/run_formal.py into
+build/formal/, two at a time (FORMAL_JOBS), and prints one line per job with the
+verdict, the engine, the kind and depth of each proof, the covers reached and the run
+time summed over the tasks. It fails on any job with a task that is not proved, that
+times out or whose covers are not all reached. A task is given 900 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - units
+     - property
+     - engine
+     - result
+   * - counter
+     - dnd_time_counter
+     - the time never runs backward except by a commanded step
+     - smtbmc bitwuzla
+     - k-induction, depth 12
+   * - regen
+     - dnd_regenerator, dnd_time_counter and the launch lock between them
+     - each committed broadcast carries the time of its launch cycle
+     - smtbmc bitwuzla
+     - k-induction, depth 8, in two tasks (lock and prove)
+
+The run times are listed under Results below.
+
+Inputs and assumptions
+~~~~~~~~~~~~~~~~~~~~~~
+
+Both harnesses hold rst in the first cycle and leave it free afterwards, so a reset in
+mid-run is part of the proof. The frequency word is free within F_nom ± CLAMP_MAX (the
+largest clamp of the loop filter), a step is free with its nanoseconds below the
+rollover, and each of them keeps valid high and its data stable while ready is low.
+The lock request of the counter job is free. In the regen job the grid event, the
+regenerator settings (regen_cfg and own_quality) and the answers tx_commit and
+tx_refuse of each port are free in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - shipped
+     - counter job
+     - regen job
+   * - dnd_time_counter NS_ROLLOVER
+     - 10^9
+     - 16
+     - 10^9
+   * - dnd_time_counter SEC_COUNT_W
+     - 48
+     - 8
+     - 8
+   * - dnd_regenerator NUM_PORTS
+     - 8
+     - none
+     - 2
+   * - dnd_regenerator LEAD_MIN, LEAD_MAX
+     - 16, 64
+     - none
+     - 10, 12
+
+The narrowed counter keeps its segment structure. Its seconds are still split into a
+low and a high segment with a carry between them, and a rollover of 16 lets a proof
+trace carry into the seconds every few cycles. The narrowed lead range still has both
+ends of the clamp in use and an offer window of two cycles or more. Steps reach any
+time within a few cycles of reset, so the nanosecond rollover and the seconds wrap are
+within reach of both jobs.
+
+Time counter
+~~~~~~~~~~~~
+
+The counter job asserts, in every cycle out of reset:
+
+* while bus.valid was high in the previous cycle and bus.step_valid is low, bus.now is
+  not below the previous bus.now, except when the seconds wrap from 2^SEC_COUNT_W - 1
+  to 0;
+* bus.step_valid is high exactly when a step was accepted on the handshake six cycles
+  earlier, and bus.step is that step;
+* bus.now.ns is below the rollover while bus.valid is high.
+
+The cover is a step reaching the bus. In simulation the assertions a_monotonic,
+a_step_commanded and a_ns_range of dv/checkers/dnd_time_counter_chk.sv hold the same
+properties. a_step_commanded checks that every step on the bus was accepted six cycles
+earlier, which is the direction the property needs, and a_monotonic has no exception
+for the 2^48 s wrap, which no simulation reaches.
+
+Regenerator
+~~~~~~~~~~~
+
+The regen harness records the payload and the launch cycle of every offer that a port
+commits. In the cycle whose bus.cycle equals that launch cycle it asserts that the bus
+is valid and that the payload matches bus.now. A time message must carry bus.now.ns and
+bus.now.sec[3:0], and a full-seconds message must carry bus.now.sec. The full-seconds
+comparison is made on the low SEC_COUNT_W bits, because the counter of the proof wraps
+its seconds there while the regenerator computes 48 bits. The covers are a committed
+time message and a committed full-seconds message, each reaching its launch cycle.
+
+The property alone is not inductive at a useful depth, because the multiplication of
+the lead by the snapshot word meets the repeated addition in the counter only at the
+launch cycle, up to LEAD_MAX cycles after the grant. The harness therefore adds
+lemmas, each an assertion like the property, in two groups.
+
+The lock group is proved by the task lock on its own:
+
+* while grant is high, the bus is valid without a step, bus.freq equals snap_freq, the
+  bus is 1 to LEAD_MAX + 1 cycles past snap_cycle, and bus.now equals snap_time
+  advanced by (bus.cycle - snap_cycle)·snap_freq;
+* the nanoseconds of the bus and of the snapshot are below 10^9;
+* the lock state of the regenerator agrees with lock.req and lock.grant, its lead is
+  in the clamp range, and while the lock is held the launch cycle is LEAD_MIN to
+  LEAD_MAX cycles after snap_cycle.
+
+The task prove takes the lock group as assumptions and proves the build group with the
+property:
+
+* the build pipeline holds at most one broadcast, runs only under the lock, and holds
+  lead·snap_freq from its third stage until the next grant;
+* an offer is open only under the lock with no build running, and it closes in the
+  cycle before its launch cycle;
+* every open offer and every committed one carries snap_time advanced by that product.
+
+The lock task does not use the build group, so the split is not circular. The cover
+task also takes the lock group as assumptions.
+
+The lemmas on the lock state and the build read registers of dnd_regenerator by their
+hierarchical names (lock_state_q, req_q, reached_q, stage_q, lead_q, part0_q, mid_q and
+prod_hi_q), so a rename there breaks the harness build and fails ``make formal``.
+
+In simulation the property is the assertion launch_time of dv/checkers/
+dnd_regenerator_chk.sv, bound to every regenerator of the unit and top-level tests.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make formal`` with two tasks at a time, on a
+machine shared with other work (load about 18 on 8 cores). The whole target took
+5 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - task
+     - result
+     - run time
+   * - counter
+     - prove
+     - proved, k-induction at depth 12
+     - 75 s
+   * - counter
+     - cover
+     - 1 of 1 covers reached
+     - 2 s
+   * - regen
+     - lock
+     - proved, k-induction at depth 8
+     - 138 s
+   * - regen
+     - prove
+     - proved, k-induction at depth 8
+     - 87 s
+   * - regen
+     - cover
+     - 2 of 2 covers reached
+     - 153 s
+
+As a check that the regen job can fail, the prove task was also run on a copy of the
+regenerator whose nanoseconds were one too high, and it ended without a proof.
