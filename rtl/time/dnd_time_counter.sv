@@ -1,9 +1,8 @@
-// Time-of-day counter and time bus publisher.
-// We add the frequency word every cycle through a carry pipeline of five segments, each
-// one cycle behind the one below, and feed each segment its slice of the word and of a
-// pending step delayed to match, so both land on one logical cycle in every segment.
-// Delay registers realign the segments for the bus. The launch lock stops new words and
-// steps and grants a snapshot once nothing accepted is still on its way to the bus.
+// Time-of-day counter and time bus publisher. We add the frequency word every cycle
+// through a carry pipeline of five segments, each one cycle behind the one below, and feed
+// each segment its slice of the word and of a pending step delayed to match, so both land
+// on one logical cycle in every segment. Delay registers realign the segments for the bus.
+// The launch lock holds off words and steps and grants a snapshot once none is in flight.
 module dnd_time_counter
   import dnd_pkg::*;
 #(
