@@ -1,4 +1,4 @@
-# Dornoch-DPLL make targets: lint, test, elab (run by CI), model, mutants, synth
+# Dornoch-DPLL make targets: lint, test, elab (run by CI), model, mutants, synth, formal
 include tools/tools.mk
 
 .DEFAULT_GOAL := all
@@ -9,7 +9,8 @@ BUILD := build
 JOBS ?= $(shell nproc)
 
 # Checked builds and their top parameters (the first three ship)
-BUILDS := default nodrift noregen twoport
+SHIPPED_BUILDS := default nodrift noregen
+BUILDS := $(SHIPPED_BUILDS) twoport
 PARAMS_default :=
 PARAMS_nodrift := DRIFT_EN=0
 PARAMS_noregen := REGEN_EN=0
@@ -22,7 +23,7 @@ SUITES ?= $(UNIT_SUITES) $(TOP_SUITES)
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module dnd_top
 SLANG_LINT := slang --top dnd_top --error-limit=20
 
-.PHONY: all lint test elab model mutants mutants-table model-selftest synth clean
+.PHONY: all lint test elab model mutants mutants-table model-selftest synth formal clean
 
 all: lint test elab
 
@@ -61,15 +62,21 @@ mutants:
 	  --build-error="$(SIM_BUILD_ERROR_RE)" --build $(BUILD)/mutants --jobs $(JOBS)
 
 synth:
-	@set -eo pipefail; for build in $(BUILDS); do \
+	@set -eo pipefail; for build in $(SHIPPED_BUILDS); do \
 	  case $$build in default) params="";; nodrift) params="$(PARAMS_nodrift)";; noregen) params="$(PARAMS_noregen)";; esac; \
 	  echo "synth: $$build"; mkdir -p $(BUILD)/synth/$$build; \
 	  $(SYN_CMD) dnd_top $(RTL_F) syn/dnd.sdc $(BUILD)/synth/$$build $(SYN_LIB_DIR) $(SYN_THREADS) rst_n $$params \
 	    > $(BUILD)/synth/$$build/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$$build/synth.log; exit 1; }; \
 	done
-	@set -o pipefail; status=0; for build in $(BUILDS); do \
+	@set -o pipefail; status=0; for build in $(SHIPPED_BUILDS); do \
 	  $(PYTHON) syn/synth_report.py $(BUILD)/synth/$$build | tee $(BUILD)/synth/$$build/summary.txt || status=1; \
 	done; exit $$status
+
+# Every formal/<job>/<job>.sby, proof and covers; fails on any job not proved or cover unreached
+FORMAL_JOBS ?= 2
+
+formal:
+	$(PYTHON) formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
 
 clean:
 	rm -rf $(BUILD)
