@@ -261,25 +261,48 @@ module dnd_regs_read
   end
 
   // Read mux, first stage inside each block
-  data_t                block_data_q[BLOCKS];
-  logic  [ BLOCK_W-1:0] block_q;
-  logic                 miss_q;
+  // We gather each block's words into an array of its own and index only that by the
+  // offset, because an index over the whole map becomes a shift too wide for the
+  // equivalence proof.
   logic  [OFFSET_W-1:0] rd_offset;
+  data_t                block_data_q     [BLOCKS];
+  logic  [  BLOCKS-1:0] block_readable_q;
+  logic  [ BLOCK_W-1:0] block_q;
+  logic                 in_map_q;
 
   assign rd_offset = map_word[OFFSET_W-1:0];
 
+  for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+    data_t               block_words    [OFFSETS];
+    logic  [OFFSETS-1:0] block_readable;
+
+    always_comb begin
+      for (int offset = 0; offset < OFFSETS; offset++) begin
+        block_words[offset]    = map_data[word_t'(block*OFFSETS+offset)];
+        block_readable[offset] = map_readable[word_t'(block*OFFSETS+offset)];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_sample) begin
+        block_data_q[block]     <= block_words[rd_offset];
+        block_readable_q[block] <= block_readable[rd_offset];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rd_sample) begin
-      for (int block = 0; block < BLOCKS; block++) begin
-        block_data_q[block] <= map_data[{block[BLOCK_W-1:0], rd_offset}];
-      end
-      block_q <= map_word[WORD_W-1:OFFSET_W];
-      miss_q  <= !rd_in_map || !map_readable[map_word];
+      block_q  <= map_word[WORD_W-1:OFFSET_W];
+      in_map_q <= rd_in_map;
     end
   end
 
   // Second stage across blocks
-  assign rd_data  = miss_q ? '0 : block_data_q[block_q];
-  assign rd_error = miss_q;
+  logic miss;
+
+  assign miss     = !in_map_q || !block_readable_q[block_q];
+  assign rd_data  = miss ? '0 : block_data_q[block_q];
+  assign rd_error = miss;
 
 endmodule
