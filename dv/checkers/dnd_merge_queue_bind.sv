@@ -1,80 +1,21 @@
 // Merge queue assertions
-bind dnd_merge_queue dnd_merge_queue_chk u_merge_queue_chk (
-    .clk(clk),
-    .rst(rst),
-    .rx_valid({
-      rx[7].valid,
-      rx[6].valid,
-      rx[5].valid,
-      rx[4].valid,
-      rx[3].valid,
-      rx[2].valid,
-      rx[1].valid,
-      rx[0].valid
-    }),
-    .rx_ready({
-      rx[7].ready,
-      rx[6].ready,
-      rx[5].ready,
-      rx[4].ready,
-      rx[3].ready,
-      rx[2].ready,
-      rx[1].ready,
-      rx[0].ready
-    }),
-    .write({
-      g_fifo[7].staged,
-      g_fifo[6].staged,
-      g_fifo[5].staged,
-      g_fifo[4].staged,
-      g_fifo[3].staged,
-      g_fifo[2].staged,
-      g_fifo[1].staged,
-      g_fifo[0].staged
-    }),
-    .read({
-      g_fifo[7].read,
-      g_fifo[6].read,
-      g_fifo[5].read,
-      g_fifo[4].read,
-      g_fifo[3].read,
-      g_fifo[2].read,
-      g_fifo[1].read,
-      g_fifo[0].read
-    }),
-    .staged({
-      g_fifo[7].staged,
-      g_fifo[6].staged,
-      g_fifo[5].staged,
-      g_fifo[4].staged,
-      g_fifo[3].staged,
-      g_fifo[2].staged,
-      g_fifo[1].staged,
-      g_fifo[0].staged
-    }),
+bind dnd_merge_queue dnd_merge_queue_chk #(
+    .NUM_PORTS (NUM_PORTS),
+    .FIFO_DEPTH(FIFO_DEPTH)
+) u_merge_queue_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .rx_valid  (rx_valid),
+    .rx_ready  (rx_ready),
+    .rx_msg    (rx_msg),
+    .write     (staged),
+    .read      (read),
+    .staged    (staged),
     .head_valid(head_valid),
-    .pop(pop),
-    .count({
-      g_fifo[7].count,
-      g_fifo[6].count,
-      g_fifo[5].count,
-      g_fifo[4].count,
-      g_fifo[3].count,
-      g_fifo[2].count,
-      g_fifo[1].count,
-      g_fifo[0].count
-    }),
-    .unread({
-      g_fifo[7].unread,
-      g_fifo[6].unread,
-      g_fifo[5].unread,
-      g_fifo[4].unread,
-      g_fifo[3].unread,
-      g_fifo[2].unread,
-      g_fifo[1].unread,
-      g_fifo[0].unread
-    }),
-    .out_valid(out.valid),
-    .out_ready(out.ready),
-    .out_data(out.data)
+    .pop       (pop),
+    .count     (count),
+    .unread    (unread),
+    .out_valid (out.valid),
+    .out_ready (out.ready),
+    .out_data  (out.data)
 );

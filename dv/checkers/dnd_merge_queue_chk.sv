@@ -2,6 +2,10 @@
 module dnd_merge_queue_chk
   import dnd_pkg::*;
 #(
+    // The bound unit's port count overrides the package's shipped count on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
+    /* verilator lint_on VARHIDDEN */
     parameter int FIFO_DEPTH = 8,
     localparam int COUNT_W = $clog2(FIFO_DEPTH + 1)
 ) (
@@ -9,6 +13,7 @@ module dnd_merge_queue_chk
     input logic                                    rst,
     input logic       [NUM_PORTS-1:0]              rx_valid,
     input logic       [NUM_PORTS-1:0]              rx_ready,
+    input rx_msg_t                                 rx_msg    [NUM_PORTS],
     input logic       [NUM_PORTS-1:0]              write,
     input logic       [NUM_PORTS-1:0]              read,
     input logic       [NUM_PORTS-1:0]              staged,
@@ -46,6 +51,37 @@ module dnd_merge_queue_chk
   a_conserved :
   assert property (@(posedge clk) disable iff (rst) taken_in - given_out == held)
   else $error("merge queue: %0d taken in, %0d given out, %0d held", taken_in, given_out, held);
+
+  // Order: messages leave in the order of acceptance, by cycle and then by port, each once
+  queue_msg_t accepted     [$];
+  queue_msg_t expected;
+  logic       any_accepted;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      accepted.delete();
+    end else begin
+      if (out_valid && out_ready && (accepted.size() != 0)) begin
+        void'(accepted.pop_front());
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (rx_valid[port] && rx_ready[port]) begin
+          accepted.push_back('{port: PORT_W'(port), msg: rx_msg[port]});
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    any_accepted = accepted.size() != 0;
+    expected = any_accepted ? accepted[0] : '0;
+  end
+
+  a_in_order :
+  assert property (@(posedge clk) disable iff (rst)
+      (out_valid && out_ready) |-> (any_accepted && out_data == expected))
+  else
+    $error("merge queue: port %0d message left out of order, or was never accepted", out_data.port);
 
   a_no_accept_in_reset :
   assert property (@(posedge clk) rst |-> rx_ready == '0)
