@@ -1,5 +1,7 @@
 // Selection invariants bound into every dnd_source_select
-bind dnd_source_select dnd_source_select_chk u_source_select_chk (
+bind dnd_source_select dnd_source_select_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_source_select_chk (
     .clk       (clk),
     .rst       (rst),
     .state     (sel.state),

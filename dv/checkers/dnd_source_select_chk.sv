@@ -1,7 +1,12 @@
 // Selection invariants of dnd_source_select
 module dnd_source_select_chk
   import dnd_pkg::*;
-(
+#(
+    // The bound unit's port count overrides the package's shipped count on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic                     clk,
     input logic                     rst,
     input port_state_e              state     [NUM_PORTS],

@@ -23,6 +23,8 @@ module dnd_source_select
   localparam int KEY_W = QUAL_W + PRIO_W + PORT_W;
   localparam int HYST_KEY_W = KEY_W + 1;
   localparam int LEVELS = $clog2(NUM_PORTS);
+  localparam int LEAVES = 1 << LEVELS;
+  localparam int INDEX_W = (NUM_PORTS > 1) ? LEVELS : 1;
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
   localparam logic [TIMER_W-1:0] TIMER_MAX = '1;
 
@@ -50,7 +52,7 @@ module dnd_source_select
   logic        [ NUM_PORTS-1:0] eligible_q;
   sel_tag_t                     eligible_tag_q;
   logic                         prop_valid_q;
-  logic        [    PORT_W-1:0] prop_port_q;
+  logic        [   INDEX_W-1:0] prop_port_q;
   sel_tag_t                     prop_tag_q;
 
   // Per-cycle decisions
@@ -73,7 +75,7 @@ module dnd_source_select
   logic        [HYST_KEY_W-1:0] selected_key;
   logic        [ NUM_PORTS-1:0] candidates;
   logic                         best_valid;
-  logic        [    PORT_W-1:0] best_port;
+  logic        [   INDEX_W-1:0] best_port;
 
   assign qualify_limit = (csr.sel_cfg.qualify_count == '0) ? RUN_W'(1) : csr.sel_cfg.qualify_count;
   assign loss_limit    = (csr.sel_cfg.loss_count == '0) ? RUN_W'(1) : csr.sel_cfg.loss_count;
@@ -133,7 +135,7 @@ module dnd_source_select
         PORT_STANDBY: begin
           if (fault[p]) begin
             state_d[p] = PORT_FAILED;
-          end else if (commit_take && (prop_port_q == PORT_W'(p))) begin
+          end else if (commit_take && (prop_port_q == INDEX_W'(p))) begin
             state_d[p] = PORT_SELECTED;
           end
         end
@@ -281,12 +283,12 @@ module dnd_source_select
     end
   end
 
-  // Best candidate, a comparison tree
+  // Best candidate, a comparison tree padded to a power of two
   always_comb begin
-    logic             node_valid[LEVELS+1][NUM_PORTS];
-    logic [KEY_W-1:0] node_key  [LEVELS+1][NUM_PORTS];
+    logic             node_valid[LEVELS+1][LEAVES];
+    logic [KEY_W-1:0] node_key  [LEVELS+1][LEAVES];
     for (int level = 0; level <= LEVELS; level++) begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int i = 0; i < LEAVES; i++) begin
         node_valid[level][i] = 1'b0;
         node_key[level][i]   = '0;
       end
@@ -296,7 +298,7 @@ module dnd_source_select
       node_key[0][i]   = rank_key[i];
     end
     for (int level = 0; level < LEVELS; level++) begin
-      for (int i = 0; i < (NUM_PORTS >> (level + 1)); i++) begin
+      for (int i = 0; i < (LEAVES >> (level + 1)); i++) begin
         if (node_valid[level][2*i+1] &&
             (!node_valid[level][2*i] || (node_key[level][2*i+1] < node_key[level][2*i]))) begin
           node_valid[level+1][i] = 1'b1;
@@ -308,7 +310,7 @@ module dnd_source_select
       end
     end
     best_valid = node_valid[LEVELS][0];
-    best_port  = node_key[LEVELS][0][PORT_W-1:0];
+    best_port  = node_key[LEVELS][0][INDEX_W-1:0];
   end
 
   always_ff @(posedge clk) begin
@@ -325,7 +327,7 @@ module dnd_source_select
 
   // Outputs
   assign sel.prop_valid = prop_shown;
-  assign sel.prop_port = prop_port_q;
+  assign sel.prop_port = PORT_W'(prop_port_q);
   assign sel.sel_valid = current_tag.valid;
   assign sel.sel_port = current_tag.port;
   assign sel.window_clear = window_clear_q;
