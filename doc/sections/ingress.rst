@@ -131,6 +131,10 @@ nor change it. The window holds an anchored flag, the highest sequence H, a 64-b
 anchor and an optional candidate C. Sequence arithmetic is modulo 1024, and
 d = (s - H) mod 1024 for a message with sequence s.
 
+The span of 64 is the parameter WINDOW of dnd_ingress_port. The shipped block keeps 64,
+which the table below assumes. The formal job of the merge queue narrows it to 8, and
+nothing else should change it.
+
 A time message is judged as follows, taking the first row that applies:
 
 .. list-table::

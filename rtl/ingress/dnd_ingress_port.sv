@@ -8,8 +8,9 @@ module dnd_ingress_port
 #(
     /* verilator lint_off UNUSEDPARAM */
     // Only the bound checker reports it
-    parameter int PORT_ID = 0
+    parameter int PORT_ID = 0,
     /* verilator lint_on UNUSEDPARAM */
+    parameter int WINDOW  = 64
 ) (
     input  logic                                clk,
     input  logic                                rst,
@@ -37,7 +38,6 @@ module dnd_ingress_port
   localparam int SEC_HALF_W = SEC_W / 2;
   localparam int NS_DIFF_W = NS_W + 1;
 
-  localparam int WINDOW = 64;
   localparam int MAP_INDEX_W = $clog2(WINDOW);
   localparam logic [SEQ_W-1:0] WINDOW_SPAN = SEQ_W'(WINDOW);
   localparam logic [SEQ_W-1:0] FAR_LIMIT = SEQ_W'((1 << (SEQ_W - 1)) - 1);
