@@ -1,12 +1,31 @@
 Merge queue
 -----------
 
-The merge queue holds the accepted messages of all eight ports until the servo takes
-them. Each port has its own FIFO of 8 entries, so the queue never needs more than one
-write per FIFO in a cycle. An entry carries the message and its enqueue stamp, the
+The merge queue holds the accepted messages of every port until the servo takes them.
+Each port has its own FIFO of 8 entries, so the queue never needs more than one write
+per FIFO in a cycle. An entry carries the message and its enqueue stamp, the
 cycle count of the time bus (bus.cycle) in the cycle the port enqueued it. An arbiter
 hands the oldest head to the servo on dnd_queue_if, with data = port number and message
 (queue_msg_t). The queue never drops, duplicates or reorders a message.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - NUM_PORTS
+     - 8 (dnd_pkg::NUM_PORTS)
+     - number of ports, a power of two from 2 to 8
+   * - FIFO_DEPTH
+     - 8
+     - entries per port FIFO, a power of two of at least 2
+   * - STAMP_W
+     - 16 (CYCLE_W)
+     - width of the enqueue stamp, the low bits of bus.cycle
+
+The shipped block uses the defaults. The formal proof narrows FIFO_DEPTH and STAMP_W,
+and nothing else should change them.
 
 FIFO occupancy
 ~~~~~~~~~~~~~~
@@ -37,6 +56,14 @@ ordered by the valid cycle of their broadcast, then by port.
 out.data stays constant while out.valid is high and out.ready low, and the queue takes
 the next message only after the current one has been taken.
 
+The arbiter works on the heads of the FIFOs in two pipeline stages. The first finds the
+oldest head in each half of the ports (ports 0 to 3 and 4 to 7 in the shipped block) by
+comparing every pair of the half at once and selecting the head that beats all the
+others. The second compares the two results. Each stage thus holds one 16-bit compare and
+a select. Stamps further apart than 2^15 can make three heads of one half beat each other
+in a ring, and the half then gives its lowest valid port, so the queue keeps moving
+even outside the order rule.
+
 Latency
 ~~~~~~~
 
@@ -52,3 +79,23 @@ Reset
 ~~~~~
 
 Reset empties every FIFO and the output register and holds out.ready low to every port.
+
+Checks
+~~~~~~
+
+The bound checker (dnd_merge_queue_chk) keeps a model of the messages in acceptance
+order, by cycle and then by port, and asserts that every message the servo takes is the
+next one of the model (a_in_order). It also asserts the occupancy count against what
+went in and out (a_conserved), ready against the occupancy, and the internal split of
+each FIFO.
+
+The formal job formal/merge proves with two ingress ports (NUM_PORTS = 2, FIFO_DEPTH = 2,
+STAMP_W = 6) that accepted messages are neither lost nor duplicated. The harness tags
+one accepted message by a free choice, remembers it and counts the messages accepted
+ahead of it. It then asserts that when that count has run out, the message that leaves
+is the tagged one, with its port and contents, and that nothing leaves an empty queue.
+Because the tag can be any message, this covers every message. The link inputs, the
+port configuration, ticks, window clears, the time bus and out.ready are free. The proof
+assumes what the order rule above assumes, that no message waits 2^(STAMP_W-1) cycles
+or more. It therefore does not show that every message leaves. A cover shows a full
+FIFO while the tag waits, and the tag leaving afterwards.

@@ -182,3 +182,25 @@ taken commit in the same cycle give the same result as the commit alone.
 
 sel_valid and sel_port are decoded from the states, so they change in the same cycle as
 the port states.
+
+Port count
+~~~~~~~~~~
+
+The selector takes NUM_PORTS as a parameter (8 as shipped). The best candidate is found
+by a tree of key comparisons padded to the next power of two, so any count from 2 to 8
+ranks the same way, and port numbers stay PORT_W (3) bits wide on the interfaces.
+
+Checks
+~~~~~~
+
+The bound checker (dnd_source_select_chk) asserts during every simulation that at most
+one port is SELECTED (one_selected), that sel_valid and sel_port report it, that a
+proposal names a STANDBY port, and that a port enters and leaves SELECTED only for the
+causes above.
+
+The formal job formal/select proves one_selected for every input sequence at
+NUM_PORTS = 2. Updates, ticks, babbling flags, port and selector configuration, commit
+and deselect are free inputs, with only the update rule of the table above imposed (an
+update names a port that exists and is not DISABLED). Commit and deselect may come in
+any cycle, which includes every sequence the servo can produce. A cover shows a
+switchover, a taken commit that moves the selection from one port to the other.

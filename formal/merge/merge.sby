@@ -1,0 +1,29 @@
+# Accepted messages are neither lost nor duplicated, on two ingress ports and the merge queue
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 30
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang --top merge_harness dnd_pkg.sv dnd_time_bus_if.sv dnd_tick_if.sv dnd_rx_if.sv dnd_queue_if.sv dnd_ram_1r1w.sv dnd_ingress_port.sv dnd_merge_queue.sv merge_harness.sv
+prep -top merge_harness
+
+[files]
+rtl/dnd_pkg.sv
+rtl/if/dnd_time_bus_if.sv
+rtl/if/dnd_tick_if.sv
+rtl/if/dnd_rx_if.sv
+rtl/if/dnd_queue_if.sv
+rtl/common/dnd_ram_1r1w.sv
+rtl/ingress/dnd_ingress_port.sv
+rtl/ingress/dnd_merge_queue.sv
+formal/merge/merge_harness.sv
