@@ -6,6 +6,7 @@ cover
 [options]
 prove: mode prove
 prove: depth 2
+timeout 600
 cover: mode cover
 cover: depth 24
 
