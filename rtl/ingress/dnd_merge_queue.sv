@@ -27,7 +27,9 @@ module dnd_merge_queue
   localparam int INDEX_W = $clog2(NUM_PORTS);
   localparam int GROUP = NUM_PORTS / 2;
 
-  if (NUM_PORTS < 2 || NUM_PORTS > (1 << PORT_W) || (NUM_PORTS & (NUM_PORTS - 1)) != 0) begin : g_bad_ports
+  localparam bit PORTS_POWER_OF_TWO = (NUM_PORTS & (NUM_PORTS - 1)) == 0;
+
+  if (NUM_PORTS < 2 || NUM_PORTS > (1 << PORT_W) || !PORTS_POWER_OF_TWO) begin : g_bad_ports
     $error("dnd_merge_queue: NUM_PORTS must be a power of two from 2 to %0d", 1 << PORT_W);
   end
 
