@@ -1,12 +1,12 @@
-// Formal harness of two ingress ports and the merge queue, with one tagged message
+// Formal harness of the ingress ports and the merge queue, with one tagged message
 module merge_harness
   import dnd_pkg::*;
 #(
-    // The arbiter lemmas below assume one port in each half
-    localparam int PORTS = 2,
+    parameter int PORTS = 2,
     parameter int FIFO_DEPTH = 2,
     parameter int STAMP_W = 6,
-    parameter int WINDOW = 8
+    parameter int WINDOW = 8,
+    localparam int PICK_W = $clog2(PORTS)
 ) (
     input logic                                   clk,
     input logic                                   rst,
@@ -22,7 +22,7 @@ module merge_harness
     input logic      [EPOCH_W-1:0]                epoch,
     input logic                                   out_ready,
     input logic                                   pick,
-    input logic                                   pick_port
+    input logic      [ PICK_W-1:0]                pick_port
 );
 
   localparam int ADDR_W = $clog2(FIFO_DEPTH);
@@ -210,7 +210,7 @@ module merge_harness
   // Tag one accepted message, chosen freely, and count the messages ahead of it
   logic                  tag_pending;
   logic                  tag_done;
-  logic                  tag_port;
+  logic    [ PICK_W-1:0] tag_port;
   rx_msg_t               tag_msg;
   logic    [STAMP_W-1:0] tag_stamp;
   logic    [ SLOT_W-1:0] tag_index;
@@ -318,6 +318,33 @@ module merge_harness
     return (slot_age > tag_age) || ((slot_age == tag_age) && (port < int'(tag_port)));
   endfunction
 
+  // Oldest shown head among ports first to first + number - 1, the lower port on a tie
+  function automatic logic oldest_valid(input int first, input int number);
+    logic found;
+    found = 1'b0;
+    for (int port = first; port < first + number; port++) begin
+      found |= shown[port];
+    end
+    return found;
+  endfunction
+
+  function automatic logic [PICK_W-1:0] oldest_port(input int first, input int number);
+    logic               found;
+    logic [ PICK_W-1:0] best;
+    logic [STAMP_W-1:0] best_age;
+    found    = 1'b0;
+    best     = '0;
+    best_age = '0;
+    for (int port = first; port < first + number; port++) begin
+      if (shown[port] && (!found || age(head[port].stamp) > best_age)) begin
+        found    = 1'b1;
+        best     = PICK_W'(port);
+        best_age = age(head[port].stamp);
+      end
+    end
+    return best;
+  endfunction
+
   logic [HELD_W:0] ahead_found;
   logic [HELD_W:0] fifo_total;
   logic [HELD_W:0] queued_total;
@@ -388,8 +415,9 @@ module merge_harness
         for (int port = 0; port < PORTS; port++) begin
           for (int slot = 0; slot < SLOTS; slot++) begin
             if (SLOT_W'(slot) < queued[port] && !(out_from[port] && slot == 0)) begin
-              assert ((age(queued_stamp[queue.data.port[0]][0]) > age(queued_stamp[port][slot])) ||
-                      ((age(queued_stamp[queue.data.port[0]][0]) ==
+              assert ((age(queued_stamp[queue.data.port[PICK_W-1:0]][0]) >
+                       age(queued_stamp[port][slot])) ||
+                      ((age(queued_stamp[queue.data.port[PICK_W-1:0]][0]) ==
                         age(queued_stamp[port][slot])) && (int'(queue.data.port) < port)));
             end
           end
@@ -398,20 +426,18 @@ module merge_harness
 
       // Snapshots of the arbiter match the heads they were taken from
       if (dut.group_ok) begin
-        for (int port = 0; port < PORTS; port++) begin
-          assert (dut.group_reg[port].valid == shown[port]);
-          if (shown[port]) begin
-            assert (dut.group_reg[port].port == 1'(port));
-            assert (dut.group_reg[port].stamp == head[port].stamp);
+        for (int group = 0; group < 2; group++) begin
+          assert (dut.group_reg[group].valid == oldest_valid(group * PORTS / 2, PORTS / 2));
+          if (dut.group_reg[group].valid) begin
+            assert (dut.group_reg[group].port == oldest_port(group * PORTS / 2, PORTS / 2));
+            assert (dut.group_reg[group].stamp == head[dut.group_reg[group].port].stamp);
           end
         end
       end
       if (dut.winner_ok) begin
-        assert (dut.winner_valid == (shown[0] || shown[1]));
-        if (shown[0] && shown[1]) begin
-          assert (dut.winner_port == 1'(age(head[1].stamp) > age(head[0].stamp)));
-        end else if (shown[0] || shown[1]) begin
-          assert (dut.winner_port == 1'(shown[1]));
+        assert (dut.winner_valid == oldest_valid(0, PORTS));
+        if (dut.winner_valid) begin
+          assert (dut.winner_port == oldest_port(0, PORTS));
         end
       end
 
