@@ -1,7 +1,8 @@
 Formal proofs
 -------------
 
-Two properties of the time path are proved with SymbiYosys on the shipped RTL. A
+The four required properties are proved with SymbiYosys on the shipped RTL, at two
+ports and narrowed widths. A
 harness in formal/<job>/<job>_harness.sv instantiates the units with narrowed
 parameters, drives their inputs freely under the interface rules and holds the
 assertions. The RTL is read as it ships, and only parameters differ. The tasks of a job
@@ -33,6 +34,18 @@ times out or whose covers are not all reached. A task is given 900 s.
      - each committed broadcast carries the time of its launch cycle
      - smtbmc bitwuzla
      - k-induction, depth 8, in two tasks (lock and prove)
+   * - select
+     - dnd_source_select (NUM_PORTS = 2)
+     - at most one port is SELECTED
+     - smtbmc yices
+     - k-induction, depth 2
+   * - merge
+     - two dnd_ingress_port (WINDOW = 8) and dnd_merge_queue (NUM_PORTS = 2,
+       FIFO_DEPTH = 2, STAMP_W = 6)
+     - an accepted message leaves exactly once, in acceptance order, with its own port
+       and contents, and nothing leaves an empty queue
+     - smtbmc bitwuzla
+     - k-induction, depth 4
 
 The run times are listed under Results below.
 
@@ -140,6 +153,39 @@ prod_hi_q), so a rename there breaks the harness build and fails ``make formal``
 
 In simulation the property is the assertion launch_time of dv/checkers/
 dnd_regenerator_chk.sv, bound to every regenerator of the unit and top-level tests.
+
+Source selector
+~~~~~~~~~~~~~~~
+
+Updates, ticks, babbling flags, the port and selector configuration, commit and
+deselect are free inputs. The only assumptions are reset in the first cycle and that an
+update names a port that exists and is not DISABLED. The job asserts that at most one
+port is SELECTED in every cycle, the same rule as one_selected in
+dv/checkers/dnd_source_select_chk.sv. Its cover is a taken commit that moves the
+selection from one port to the other.
+
+Merge queue
+~~~~~~~~~~~
+
+A free choice tags one message as it is accepted by one of the two ingress ports. The
+job asserts that the tagged message leaves exactly once, after every message accepted
+ahead of it, with its own port and contents, and that nothing leaves an empty queue. In
+simulation the same rules are a_in_order and a_conserved of
+dv/checkers/dnd_merge_queue_chk.sv. The cover is a full FIFO while the tagged message
+waits, followed by the tagged message leaving.
+
+The proof assumes the order rule's own condition, that no message waits
+2^(STAMP_W-1) cycles or more (32 cycles here), so it does not show that a stalled queue
+ever lets a message go. The harness holds lemmas on the queue's registers (FIFO
+pointers and counts, stamps by position, the arbiter's snapshot registers and the
+output register), proved with the property, because the property alone is not
+inductive. They read those registers by hierarchical name, so a rename breaks the
+harness build and fails ``make formal``.
+
+The harness takes the port count as a parameter. At four ports the cover was reached,
+but the induction did not finish within the job's 10-minute limit, so the job runs at
+two ports. The shipped arbiter, with halves of four ports, is checked in simulation by
+a_in_order.
 
 Results
 ~~~~~~~
