@@ -1089,6 +1089,7 @@ module tb_servo;
     if (test == "stall") begin
       int words;
       int ops;
+      time_msg_t held;
       step_t s;
       master_ahead[0] = 300 * NS_RAW;
       repeat (3) send_time(0);
@@ -1103,16 +1104,13 @@ module tb_servo;
       @(posedge clk);
       queue.valid <= 1'b1;
       queue.data.port <= 3'd0;
-      queue.data.msg.payload <= PAYLOAD_W'(time_msg_t'(
-      '{
-          msg_type: MSG_TIME,
-          ns: NS_W'(master_ns),
-          sec_low: 4'(master_sec % 16),
-          quality: 4'd2,
-          identity: 4'd0,
-          default: '0
-      }
-      ));
+      held = '0;
+      held.msg_type = MSG_TIME;
+      held.ns = NS_W'(master_ns);
+      held.sec_low = 4'(master_sec % 16);
+      held.quality = 4'd2;
+      held.identity = 4'd0;
+      queue.data.msg.payload <= PAYLOAD_W'(held);
       queue.data.msg.stamp <= arrival(0);
       queue.data.msg.epoch <= bus.epoch;
       do @(posedge clk); while (!queue.ready);
