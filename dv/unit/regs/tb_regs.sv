@@ -1351,6 +1351,9 @@ module tb_regs;
     @(posedge clk);
     @(posedge clk);
     check(irq == 1'b1, "enabling a pending cause raises irq");
+    // Start the write on a falling edge, so that no simulator sees wvalid rise with the
+    // clock edge that the irq check waited for
+    @(negedge clk);
     write_ok(A_IRQ_STATUS, 32'(1) << IRQ_LOCK_GAINED);
     @(posedge clk);
     @(posedge clk);
