@@ -68,4 +68,14 @@ module dnd_holdover_chk #(
   assert property (@(posedge clk) disable iff (rst || clear)
     upd_tick && frozen |-> ##[1:FREEZE_LATENCY] est_valid);
 
+  // Cover points
+  c_freeze_empty :
+  cover property (@(posedge clk) disable iff (rst) freeze && fill == '0);
+
+  c_freeze_filled :
+  cover property (@(posedge clk) disable iff (rst) freeze && fill != '0);
+
+  c_estimate_frozen :
+  cover property (@(posedge clk) disable iff (rst) est_valid && frozen);
+
 endmodule

@@ -67,4 +67,23 @@ module dnd_ingress_port_chk
   assert property (@(posedge clk) disable iff (rst) tokens_used <= 4'(DEPTH_MAX))
   else $error("port %0d: more tokens used than the largest depth", PORT_ID);
 
+  // Cover points
+  c_babbling :
+  cover property (@(posedge clk) disable iff (rst) $rose(babbling));
+
+  c_fifo_full_drop :
+  cover property (@(posedge clk) disable iff (rst) events.fifo_full);
+
+  c_stale_drop :
+  cover property (@(posedge clk) disable iff (rst) events.stale);
+
+  c_far_ahead_drop :
+  cover property (@(posedge clk) disable iff (rst) events.far_ahead);
+
+  c_duplicate_drop :
+  cover property (@(posedge clk) disable iff (rst) events.duplicate);
+
+  c_resync :
+  cover property (@(posedge clk) disable iff (rst) events.resync);
+
 endmodule

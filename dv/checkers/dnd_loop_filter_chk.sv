@@ -60,4 +60,14 @@ module dnd_loop_filter_chk
   a_clamp_exclusive :
   assert property (@(posedge clk) disable iff (rst) !(resp_clamp_hi && resp_clamp_lo));
 
+  // Cover points
+  c_clamp_hi :
+  cover property (@(posedge clk) disable iff (rst) resp_valid && resp_clamp_hi);
+
+  c_clamp_lo :
+  cover property (@(posedge clk) disable iff (rst) resp_valid && resp_clamp_lo);
+
+  c_switch :
+  cover property (@(posedge clk) disable iff (rst) req_valid && req_op == LOOP_SWITCH);
+
 endmodule

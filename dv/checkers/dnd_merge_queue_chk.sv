@@ -98,4 +98,19 @@ module dnd_merge_queue_chk
   assert property (@(posedge clk) disable iff (rst) $onehot0(pop))
   else $error("merge queue: more than one pop in a cycle");
 
+  // Cover points
+  logic [NUM_PORTS-1:0] full;
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) full[p] = count[p] == COUNT_W'(FIFO_DEPTH);
+  end
+
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (rst) full != '0);
+
+  c_all_ports_write :
+  cover property (@(posedge clk) disable iff (rst) &write);
+
+  c_out_stall :
+  cover property (@(posedge clk) disable iff (rst) out_valid && !out_ready);
+
 endmodule

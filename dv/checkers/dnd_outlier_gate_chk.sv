@@ -57,4 +57,11 @@ module dnd_outlier_gate_chk (
     assert property (@(posedge clk) disable iff (rst) run_rec[port] <= RUN_MAX);
   end
 
+  // Cover points
+  c_rejected :
+  cover property (@(posedge clk) disable iff (rst) resp_valid && !resp_accept);
+
+  c_real_step :
+  cover property (@(posedge clk) disable iff (rst) resp_valid && resp_real_step);
+
 endmodule

@@ -28,4 +28,9 @@ module dnd_phase_detector_chk (
   assert property (@(posedge clk) disable iff (rst)
       resp_valid && resp_e_pbo == OFS_W'(resp_e_pbo[U_W-1:0]) |-> OFS_W'(resp_u) == resp_e_pbo);
 
+  // Cover points
+  c_u_saturated :
+  cover property (@(posedge clk) disable iff (rst)
+      resp_valid && resp_e_pbo != OFS_W'(resp_e_pbo[U_W-1:0]));
+
 endmodule

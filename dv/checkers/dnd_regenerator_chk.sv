@@ -62,4 +62,25 @@ module dnd_regenerator_chk
         |=> !tx_valid[p]);
   end
 
+  // Cover points
+  logic [NUM_PORTS-1:0] silent;
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      silent[p] = tx_valid[p] && !tx_commit[p] && !tx_refuse[p] &&
+          bus_cycle == CYCLE_W'(tx_launch[p] - 1);
+    end
+  end
+
+  c_all_ports_offer :
+  cover property (@(posedge clk) disable iff (rst) &tx_valid);
+
+  c_commit :
+  cover property (@(posedge clk) disable iff (rst) tx_commit != '0);
+
+  c_refuse :
+  cover property (@(posedge clk) disable iff (rst) tx_refuse != '0);
+
+  c_silence :
+  cover property (@(posedge clk) disable iff (rst) silent != '0);
+
 endmodule

@@ -133,4 +133,18 @@ module dnd_regs_chk #(
       (s_axi_bvalid |-> s_axi_bresp inside {2'b00, 2'b10}) and
       (s_axi_rvalid |-> s_axi_rresp inside {2'b00, 2'b10}));
 
+  // Cover points
+  c_write_with_read :
+  cover property (@(posedge clk) disable iff (rst) s_axi_awvalid && s_axi_wvalid && s_axi_arvalid);
+
+  c_b_stall :
+  cover property (@(posedge clk) disable iff (rst) s_axi_bvalid && !s_axi_bready);
+
+  c_r_stall :
+  cover property (@(posedge clk) disable iff (rst) s_axi_rvalid && !s_axi_rready);
+
+  c_partial_strobe :
+  cover property (@(posedge clk) disable iff (rst)
+      s_axi_wvalid && s_axi_wready && s_axi_wstrb != 4'hf && s_axi_wstrb != 4'h0);
+
 endmodule

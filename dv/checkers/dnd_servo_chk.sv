@@ -136,4 +136,26 @@ module dnd_servo_chk (
   a_clear_not_in_track :
   assert property (@(posedge clk) disable iff (rst) clear |-> mode != MODE_TRACK);
 
+  // Cover points
+  c_track_locked :
+  cover property (@(posedge clk) disable iff (rst) mode == MODE_TRACK && $past(mode) == MODE_ACQUIRE);
+
+  c_holdover_entered :
+  cover property (@(posedge clk) disable iff (rst) freeze);
+
+  c_source_committed :
+  cover property (@(posedge clk) disable iff (rst) commit);
+
+  c_source_deselected :
+  cover property (@(posedge clk) disable iff (rst) deselect);
+
+  c_time_stepped :
+  cover property (@(posedge clk) disable iff (rst) step_valid && step_ready);
+
+  c_pbo_moved :
+  cover property (@(posedge clk) disable iff (rst) !$stable(pbo));
+
+  c_word_waits :
+  cover property (@(posedge clk) disable iff (rst) freq_valid && !freq_ready);
+
 endmodule

@@ -57,4 +57,14 @@ module dnd_source_select_chk
         failed[p] |=> state[p] inside {PORT_HOLD_OFF, PORT_DISABLED});
   end
 
+  // Cover points
+  c_switchover :
+  cover property (@(posedge clk) disable iff (rst) commit && sel_valid);
+
+  c_selected_fails :
+  cover property (@(posedge clk) disable iff (rst) (failed & $past(selected)) != '0);
+
+  c_deselect :
+  cover property (@(posedge clk) disable iff (rst) deselect);
+
 endmodule

@@ -37,4 +37,14 @@ module dnd_tick_gen_chk
       pps
   )) [* RESEED_CYCLES]);
 
+  // Cover points
+  c_pps :
+  cover property (@(posedge clk) disable iff (rst) pps);
+
+  c_update_tick :
+  cover property (@(posedge clk) disable iff (rst) upd_tick);
+
+  c_step_seen :
+  cover property (@(posedge clk) disable iff (rst) bus_step_valid);
+
 endmodule
