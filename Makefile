@@ -1,4 +1,4 @@
-# Dornoch-DPLL make targets: lint, test, elab (run by CI), model, mutants
+# Dornoch-DPLL make targets: lint, test, elab, coverage (run by CI), model, mutants
 include tools/tools.mk
 
 .DEFAULT_GOAL := all
@@ -21,7 +21,14 @@ SUITES ?= $(UNIT_SUITES) $(TOP_SUITES)
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module dnd_top
 SLANG_LINT := slang --top dnd_top --error-limit=20
 
-.PHONY: all lint test elab model mutants mutants-table model-selftest clean
+# Verilator build of a testbench for make coverage, one binary per suite and parameter set.
+# The unit testbenches drive some interface fields from more than one process, so
+# MULTIDRIVEN is off here. make lint still checks the RTL for it.
+VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j 2 \
+  -Wno-lint -Wno-style -Wno-MULTIDRIVEN --coverage-line --coverage-user
+COVERAGE_SUITES ?= $(UNIT_SUITES) $(TOP_SUITES)
+
+.PHONY: all lint test elab coverage model mutants mutants-table model-selftest clean
 
 all: lint test elab
 
@@ -50,6 +57,16 @@ elab:
 	  echo "elab: $$build"; \
 	  $(ELAB_CMD) $${params:+$(ELAB_PARAM) $$params} -f $(RTL_F); \
 	done
+
+# Runs every listed test under Verilator, then checks the merged RTL coverage and the cover
+# points. The report is written even when a test fails.
+coverage:
+	@rm -rf $(BUILD)/coverage/data; status=0; \
+	$(PYTHON) dv/scripts/run_tests.py $(COVERAGE_SUITES) --verilator="$(VERILATOR_SIM)" \
+	  --coverage $(BUILD)/coverage/data --build $(BUILD)/coverage --jobs $(JOBS) || status=1; \
+	$(PYTHON) dv/scripts/coverage.py $(BUILD)/coverage/data \
+	  --report $(BUILD)/coverage/report.txt || status=1; \
+	exit $$status
 
 model:
 	$(MAKE) -C dv/murphi run

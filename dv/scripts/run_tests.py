@@ -54,13 +54,25 @@ def collect(suites, templates):
             name, seed = fields[0], fields[1]
             extra = []
             check = None
+            params = []
+            plusargs = []
+            random_init = False
+            others = []
             for token in fields[2:]:
                 # @check_trace[=OPTION,...]: replay the run's trace through the reference model
                 if token.startswith("@check_trace"):
                     options = token.partition("=")[2]
                     check = [option for option in options.split(",") if option]
+                    continue
+                if token.startswith("@param="):
+                    params.append(token.split("=", 1)[1])
+                elif token.startswith("@random_init="):
+                    random_init = True
+                elif token.startswith("+"):
+                    plusargs.append(token)
                 else:
-                    extra += expand(token, seed, templates)
+                    others.append(token)
+                extra += expand(token, seed, templates)
             tag = f"{suite_dir.name}/{name}"
             if any(r["tag"] == tag for r in runs):
                 tag = f"{tag}.{number}"
@@ -70,9 +82,60 @@ def collect(suites, templates):
                     "args": ["-f", str(filelist.relative_to(ROOT)), "--top", top,
                              "--seed", seed, f"+test={name}"] + extra,
                     "check": check,
+                    "suite": suite_dir.relative_to(ROOT).as_posix(),
+                    "top": top,
+                    "name": name,
+                    "seed": seed,
+                    "params": tuple(sorted(params)),
+                    "plusargs": plusargs,
+                    "random_init": random_init,
+                    "others": others,
                 }
             )
     return runs
+
+
+def build_key(run):
+    return run["suite"], run["params"]
+
+
+def build_name(key):
+    suite, params = key
+    name = Path(suite).name
+    for param in params:
+        name += "__" + param.replace("=", "_")
+    return name
+
+
+def verilate(key, top, verilator, build):
+    """Builds one simulation binary per suite and parameter set."""
+    suite, params = key
+    name = build_name(key)
+    obj = build / "obj" / name
+    log = build / (name + ".build.log")
+    obj.parent.mkdir(parents=True, exist_ok=True)
+    command = verilator + ["-f", f"{suite}/tb.f", "--top-module", top,
+                           "-Mdir", str(obj), "-o", "sim"]
+    command += ["-G" + param for param in params]
+    start = time.time()
+    result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, errors="replace")
+    log.write_text(" ".join(command) + "\n" + result.stdout)
+    binary = obj / "sim"
+    ok = result.returncode == 0 and binary.exists()
+    return key, ok, time.time() - start, log, binary
+
+
+def verilator_args(run, coverage):
+    # Random init covers every variable of the model, not only the named module
+    args = [f"+test={run['name']}", f"+verilator+seed+{run['seed']}"] + run["plusargs"]
+    if run["random_init"]:
+        args.append("+verilator+rand+reset+2")
+    if coverage is not None:
+        folder = coverage / ("__".join(p.replace("=", "_") for p in run["params"]) or "default")
+        folder.mkdir(parents=True, exist_ok=True)
+        args.append(f"+verilator+coverage+file+{folder / (run['tag'].replace('/', '__') + '.dat')}")
+    return args
 
 
 def run_one(run, sim, build, timeout):
@@ -83,7 +146,7 @@ def run_one(run, sim, build, timeout):
     trace_args = [f"+trace={trace}"] if run["check"] is not None else []
     try:
         result = subprocess.run(
-            sim + run["args"] + trace_args + [f"+build_dir={build}"],
+            sim + trace_args + [f"+build_dir={build}"],
             cwd=ROOT,
             stdout=subprocess.PIPE,
             stderr=subprocess.STDOUT,
@@ -111,17 +174,58 @@ def run_one(run, sim, build, timeout):
     return run["tag"], passed, time.time() - start, log
 
 
+def submit_runs(pool, runs, args, build):
+    """Submits every run to the pool and yields the futures of the runs and the builds."""
+    if args.verilator is None:
+        sim = shlex.split(args.sim)
+        for run in runs:
+            yield pool.submit(run_one, run, sim + run["args"], build, args.timeout)
+        return
+
+    # Verilator: one build per suite and parameter set, then every run from its binary
+    verilator = shlex.split(args.verilator)
+    coverage = None
+    if args.coverage is not None:
+        coverage = (ROOT / args.coverage).resolve()
+        coverage.mkdir(parents=True, exist_ok=True)
+    groups = {}
+    for run in runs:
+        if run["others"]:
+            raise SystemExit(f"{run['tag']}: no Verilator form for {' '.join(run['others'])}")
+        groups.setdefault(build_key(run), []).append(run)
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
+    builds = [builders.submit(verilate, key, group[0]["top"], verilator, build)
+              for key, group in groups.items()]
+    for done in concurrent.futures.as_completed(builds):
+        key, ok, seconds, log, binary = done.result()
+        print(f"{'BUILT' if ok else 'BROKEN':6} {build_name(key)} {seconds:7.1f} s  "
+              f"{log.relative_to(ROOT)}", flush=True)
+        for run in groups[key]:
+            if ok:
+                yield pool.submit(run_one, run, [str(binary)] + verilator_args(run, coverage),
+                                  build, args.timeout)
+            else:
+                yield pool.submit(lambda run=run, log=log: (run["tag"], False, 0.0, log))
+    builders.shutdown()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("suites", nargs="+")
-    parser.add_argument("--sim", required=True, help="simulator command line")
-    parser.add_argument("--random-init", required=True, help="template with {seed} {module}")
-    parser.add_argument("--param", required=True, help="template with {name} {value}")
+    parser.add_argument("--sim", help="simulator command line")
+    parser.add_argument("--verilator", help="Verilator build command line (Verilator mode)")
+    parser.add_argument("--coverage", help="folder for the coverage data of each run")
+    parser.add_argument("--random-init", default="", help="template with {seed} {module}")
+    parser.add_argument("--param", default="", help="template with {name} {value}")
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--known", default="doc/known_issues.txt")
     args = parser.parse_args()
+    if (args.sim is None) == (args.verilator is None):
+        parser.error("give exactly one of --sim and --verilator")
+    if args.sim is not None and not (args.random_init and args.param):
+        parser.error("--sim needs --random-init and --param")
 
     templates = {"random_init": args.random_init, "param": args.param}
     runs = collect(args.suites, templates)
@@ -129,11 +233,12 @@ def main():
         raise SystemExit("no test runs found")
     known = read_known(ROOT / args.known)
     build = (ROOT / args.build).resolve()
-    sim = shlex.split(args.sim)
+    build.mkdir(parents=True, exist_ok=True)
 
+    start = time.time()
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, r, sim, build, args.timeout) for r in runs]
+        futures = list(submit_runs(pool, runs, args, build))
         for future in concurrent.futures.as_completed(futures):
             tag, ok, seconds, log = future.result()
             base = tag.split(".")[0]
@@ -151,7 +256,7 @@ def main():
             print(f"{state:6} {tag} {seconds:7.1f} s  {log.relative_to(ROOT)}", flush=True)
 
     print(f"known issues failing: {known_failed}")
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed, {time.time() - start:.0f} s wall clock")
     return 1 if failed else 0
 
 
