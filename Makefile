@@ -22,10 +22,11 @@ VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module dnd
 SLANG_LINT := slang --top dnd_top --error-limit=20
 
 # Verilator build of a testbench for make coverage, one binary per suite and parameter set.
-# The unit testbenches drive some interface fields from more than one process, so
-# MULTIDRIVEN is off here. make lint still checks the RTL for it.
+# The unit testbenches drive some interface fields from more than one process, and the link
+# models of the top level wait for delays computed at run time, so MULTIDRIVEN and ZERODLY
+# are off here. make lint still checks the RTL.
 VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j 2 \
-  -Wno-lint -Wno-style -Wno-MULTIDRIVEN --coverage-line --coverage-user
+  -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY --coverage-line --coverage-user
 COVERAGE_SUITES ?= $(UNIT_SUITES) $(TOP_SUITES)
 
 .PHONY: all lint test elab coverage model mutants mutants-table model-selftest clean

@@ -9,6 +9,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 LIMIT = 90.0
+
+# Verilator tags every point with its type t: "line" for a block of statements (S lists its
+# source lines), "branch" for one arm of an if or a ?: (o names the arm), "user" for a cover
+# property (o is its label). Continuous assignments carry no line points.
 KINDS = ("line", "branch")
 
 
@@ -55,9 +59,6 @@ def merge(files):
             elif kind == "user":
                 module = fields.get("page", "").split("/", 1)[-1].split("__")[0]
                 user[(module, fields.get("o", ""))] += count
-            elif kind == "covergroup":
-                name = fields.get("h", "").split(".", 1)[0]
-                user[(fields.get("page", "").split("/", 1)[-1], name)] += count
     return code, user
 
 

@@ -107,6 +107,18 @@ def build_name(key):
     return name
 
 
+def source_bytes(filelist):
+    """Size of the sources a file list names, to start the largest builds first."""
+    total = 0
+    for line in filelist.read_text().splitlines():
+        fields = line.split("//", 1)[0].split()
+        if len(fields) == 2 and fields[0] == "-f":
+            total += source_bytes(ROOT / fields[1])
+        elif len(fields) == 1 and not fields[0].startswith(("+", "-")):
+            total += (ROOT / fields[0]).stat().st_size
+    return total
+
+
 def verilate(key, top, verilator, build):
     """Builds one simulation binary per suite and parameter set."""
     suite, params = key
@@ -175,7 +187,7 @@ def run_one(run, sim, build, timeout):
 
 
 def submit_runs(pool, runs, args, build):
-    """Submits every run to the pool and yields the futures of the runs and the builds."""
+    """Submits every run to the pool and yields its future."""
     if args.verilator is None:
         sim = shlex.split(args.sim)
         for run in runs:
@@ -194,8 +206,9 @@ def submit_runs(pool, runs, args, build):
             raise SystemExit(f"{run['tag']}: no Verilator form for {' '.join(run['others'])}")
         groups.setdefault(build_key(run), []).append(run)
     builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
-    builds = [builders.submit(verilate, key, group[0]["top"], verilator, build)
-              for key, group in groups.items()]
+    order = sorted(groups, key=lambda key: -source_bytes(ROOT / key[0] / "tb.f"))
+    builds = [builders.submit(verilate, key, groups[key][0]["top"], verilator, build)
+              for key in order]
     for done in concurrent.futures.as_completed(builds):
         key, ok, seconds, log, binary = done.result()
         print(f"{'BUILT' if ok else 'BROKEN':6} {build_name(key)} {seconds:7.1f} s  "
