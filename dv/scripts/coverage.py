@@ -113,9 +113,14 @@ def read_cover_points(plan):
     start = text.find("\nCover points\n")
     if start < 0:
         raise SystemExit(f"{plan}: no Cover points section")
-    names = re.findall(r"^   \* - ``(\w+)\.(\w+)``", text[start:], re.M)
-    if not names:
-        raise SystemExit(f"{plan}: Cover points table is empty or unparsed")
+    section = text[start + 1:]
+    following = re.search(r"\n[^\n]+\n[-=~^]{3,}\n", section[section.index("\n") + 1:])
+    if following:
+        section = section[:section.index("\n") + 1 + following.start()]
+    names = re.findall(r"^   \* - ``(\w+)\.(\w+)``$", section, re.M)
+    rows = re.findall(r"^   \* - ", section, re.M)
+    if not names or len(rows) != len(names) + 1:
+        raise SystemExit(f"{plan}: Cover points table has rows that are not MODULE.LABEL")
     return names
 
 
