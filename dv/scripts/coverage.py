@@ -12,7 +12,8 @@ LIMIT = 90.0
 
 # Verilator tags every point with its type t: "line" for a block of statements (S lists its
 # source lines), "branch" for one arm of an if or a ?: (o names the arm), "user" for a cover
-# property (o is its label). Continuous assignments carry no line points.
+# property (o is its label). Continuous assignments carry no line points, only branch
+# points for their ?: operators.
 KINDS = ("line", "branch")
 
 
