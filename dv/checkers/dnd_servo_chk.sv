@@ -138,7 +138,9 @@ module dnd_servo_chk (
 
   // Cover points
   c_track_locked :
-  cover property (@(posedge clk) disable iff (rst) mode == MODE_TRACK && $past(mode) == MODE_ACQUIRE);
+  cover property (@(posedge clk) disable iff (rst) mode == MODE_TRACK && $past(
+      mode
+  ) == MODE_ACQUIRE);
 
   c_holdover_entered :
   cover property (@(posedge clk) disable iff (rst) freeze);

@@ -146,9 +146,13 @@ module dnd_time_counter_chk
 
   // Cover points
   c_word_at_rollover :
-  cover property (@(posedge clk) disable iff (rst || past_rst)
-      bus_valid && $past(bus_valid) && bus_freq != $past(bus_freq) &&
-      advance(bus_now, bus_freq).sec != bus_now.sec);
+  cover property (@(posedge clk) disable iff (rst || past_rst) bus_valid && $past(
+      bus_valid
+  ) && bus_freq != $past(
+      bus_freq
+  ) && advance(
+      bus_now, bus_freq
+  ).sec != bus_now.sec);
 
   c_step_taken :
   cover property (@(posedge clk) disable iff (rst || past_rst) step_valid && step_ready);
