@@ -1,4 +1,4 @@
-# Dornoch-DPLL make targets: lint, test, elab (run by CI), model, mutants, synth, formal
+# Dornoch-DPLL make targets: lint, test, elab, coverage, formal, mutants (run by CI), model, synth, pnr
 include tools/tools.mk
 
 .DEFAULT_GOAL := all
@@ -23,7 +23,15 @@ SUITES ?= $(UNIT_SUITES) $(TOP_SUITES)
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module dnd_top
 SLANG_LINT := slang --top dnd_top --error-limit=20
 
-.PHONY: all lint test elab model mutants mutants-table model-selftest synth formal clean
+# Verilator build of a testbench for make coverage, one binary per suite and parameter set.
+# The unit testbenches drive some interface fields from more than one process, and the link
+# models of the top level wait for delays computed at run time, so MULTIDRIVEN and ZERODLY
+# are off here. make lint still checks the RTL.
+VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j 2 \
+  -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY --coverage-line --coverage-user
+COVERAGE_SUITES ?= $(UNIT_SUITES) $(TOP_SUITES)
+
+.PHONY: all lint test elab coverage model mutants mutants-table model-selftest synth formal clean
 
 all: lint test elab
 
@@ -52,6 +60,16 @@ elab:
 	  echo "elab: $$build"; \
 	  $(ELAB_CMD) $${params:+$(ELAB_PARAM) $$params} -f $(RTL_F); \
 	done
+
+# Runs every listed test under Verilator, then checks the merged RTL coverage and the cover
+# points. The report is written even when a test fails.
+coverage:
+	@rm -rf $(BUILD)/coverage/data; status=0; \
+	$(PYTHON) dv/scripts/run_tests.py $(COVERAGE_SUITES) --verilator="$(VERILATOR_SIM)" \
+	  --coverage $(BUILD)/coverage/data --build $(BUILD)/coverage --jobs $(JOBS) || status=1; \
+	$(PYTHON) dv/scripts/coverage.py $(BUILD)/coverage/data \
+	  --report $(BUILD)/coverage/report.txt || status=1; \
+	exit $$status
 
 model:
 	$(MAKE) -C dv/murphi run
