@@ -57,7 +57,7 @@ model:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim="$(SIM_CMD)" \
 	  --random-init="$(SIM_RANDOM_INIT)" --param="$(SIM_PARAM)" \
-	  --build-error="$(SIM_BUILD_ERROR_RE)" --build $(BUILD)/mutants --jobs $(JOBS)
+	  --build-error="$(SIM_BUILD_ERROR_RE)" --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANTS_FLAGS)
 
 clean:
 	rm -rf $(BUILD)

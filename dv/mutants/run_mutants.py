@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
 import shutil
 import subprocess
@@ -32,22 +33,95 @@ def load_list(name):
     return entries
 
 
-def run_mutant(row, args):
-    copy = (ROOT / args.build / row["id"]).resolve()
-    if copy.exists():
-        shutil.rmtree(copy)
+def locate(lines, row):
+    """Index of the row's old text: its own line if that still matches, else the one match."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number - 1, ""
+    hits = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(hits) == 1:
+        return hits[0], f"moved from line {number} to {hits[0] + 1}"
+    if not hits:
+        return None, f"LINE GONE: no line of {row['file']} reads '{row['old']}'"
+    places = ", ".join(str(hit + 1) for hit in hits)
+    return None, f"LINE GONE: '{row['old']}' is ambiguous in {row['file']} (lines {places})"
+
+
+def apply_mutant(row, copy):
+    shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     for part in ("rtl", "dv"):
         shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
 
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row["id"], "LINE GONE", ""
-    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    index, note = locate(lines, row)
+    if index is None:
+        return note
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
+    if note:
+        print(f"{row['id']} {note}", flush=True)
+    return ""
 
+
+def rtl_files(base):
+    files = []
+    for line in (base / "rtl/dnd.f").read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line:
+            files.append(base / line)
+    return files
+
+
+def write_proof(row, copy, args):
+    """Writes the equivalence job of one row: the shell around the unit, original against mutant."""
+    proof = HERE / "eqy" / f"{row['id']}.eqy"
+    module = Path(row["file"]).stem
+    shell = HERE / "eqy" / f"eq_{module.removeprefix('dnd_')}.sv"
+    for needed in (proof, shell):
+        if not needed.exists():
+            return None, f"missing {needed.relative_to(ROOT)}"
+
+    work = (ROOT / args.build / "eqy").resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    job = work / f"{row['id']}.eqy"
+    text = []
+    for side, base in (("gold", ROOT), ("gate", copy)):
+        sources = " ".join(os.path.relpath(path, work) for path in rtl_files(base) + [shell])
+        text += [f"[{side}]",
+                 "plugin -i slang",
+                 f"read_slang {sources} --top {shell.stem}",
+                 f"prep -top {shell.stem}",
+                 "memory_map",
+                 "flatten",
+                 # interface fields the unit does not read are left undriven by the shell
+                 "setundef -undriven -zero",
+                 # both designs power up at zero; every register a proof follows is reset
+                 "setundef -zero -init",
+                 "opt_clean",
+                 ""]
+    text.append(proof.read_text())
+    job.write_text("\n".join(text))
+    return job, ""
+
+
+def prove(row, copy, args):
+    job, error = write_proof(row, copy, args)
+    if job is None:
+        return "PROOF ERROR", error
+    command = ["eqy", "-f", job.name, "-d", row["id"], "-j", "1"]
+    if shutil.which("eqy") is None:
+        return "PROOF ERROR", "eqy is not on PATH"
+    shutil.rmtree(job.parent / row["id"], ignore_errors=True)
+    result = subprocess.run(command, cwd=job.parent, capture_output=True, text=True)
+    output = result.stdout + result.stderr
+    if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", output):
+        return "PROVED", output
+    return "NOT PROVED", output
+
+
+def simulate(row, copy, args):
     command = [sys.executable, str(copy / "dv/scripts/run_tests.py"), row["test"],
                f"--sim={args.sim}", f"--random-init={args.random_init}", f"--param={args.param}",
                "--build", "build/test", "--jobs", "1", "--known", "dv/mutants/none.txt",
@@ -56,18 +130,36 @@ def run_mutant(row, args):
     logs = "".join(path.read_text(errors="replace")
                    for path in (copy / "build/test").glob("*.log"))
     if re.search(args.build_error, logs, re.M):
-        return row["id"], "NO BUILD", result.stdout
+        return "NO BUILD", result.stdout
     # a wall-clock limit is no kill; only the testbench's own cycle watchdog counts
     if "wall-clock limit of" in logs:
-        return row["id"], "TIMEOUT", result.stdout
+        return "TIMEOUT", result.stdout
     summary = re.search(r"^(\d+) passed, (\d+) failed$", result.stdout, re.M)
     if summary is None:
-        return row["id"], "ERROR", result.stdout + result.stderr
+        return "ERROR", result.stdout + result.stderr
     if int(summary.group(2)) > 0:
-        return row["id"], "KILLED", result.stdout
+        return "KILLED", result.stdout
     if result.returncode == 0:
-        return row["id"], "SURVIVED", result.stdout
-    return row["id"], "ERROR", result.stdout + result.stderr
+        return "SURVIVED", result.stdout
+    return "ERROR", result.stdout + result.stderr
+
+
+def run_mutant(row, args, waived):
+    copy = (ROOT / args.build / row["id"]).resolve()
+    error = apply_mutant(row, copy)
+    if error:
+        return row["id"], "LINE GONE", error
+    verdict, output = simulate(row, copy, args)
+
+    # A waiver holds only with its equivalence proof, run on every pass
+    if row["id"] in waived:
+        proof, log = prove(row, copy, args)
+        if verdict == "SURVIVED" and proof == "PROVED":
+            return row["id"], f"SURVIVED, proved equivalent and waived: {waived[row['id']]}", ""
+        if verdict == "SURVIVED":
+            return row["id"], f"SURVIVED, waiver {proof}", log
+        return row["id"], f"{verdict}, but waived (remove the waiver)", output
+    return row["id"], verdict, output
 
 
 def main():
@@ -79,6 +171,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--all", action="store_true", help="also units not yet in CI")
+    parser.add_argument("--only", nargs="+", metavar="ID", help="run these rows alone")
     args = parser.parse_args()
 
     units = load_list("ci_units.txt")
@@ -87,21 +180,30 @@ def main():
              for key, reason in load_list(ROOT / "doc/known_issues.txt").items()
              if key.startswith("mutant/")}
     rows = [row for row in load_rows() if args.all or row["unit"] in units]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
     if not rows:
-        print("no mutant belongs to a unit in dv/mutants/ci_units.txt")
+        print("no mutant to run: check dv/mutants/ci_units.txt and --only")
         return 1
+    if len(waived) > 2:
+        print(f"waived.txt lists {len(waived)} mutants, at most two may be waived")
+        return 1
+    for mutant in waived:
+        if mutant in known:
+            print(f"{mutant} is both waived and listed as a known issue")
+            return 1
 
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for mutant, verdict, output in pool.map(lambda r: run_mutant(r, args), rows):
-            if verdict == "SURVIVED" and mutant in waived:
-                verdict = f"SURVIVED, waived: {waived[mutant]}"
-            elif verdict == "SURVIVED" and mutant in known:
+        for mutant, verdict, output in pool.map(lambda r: run_mutant(r, args, waived), rows):
+            if verdict == "SURVIVED" and mutant in known:
                 verdict = f"SURVIVED, listed as a known issue: {known[mutant]}"
-            elif verdict != "KILLED":
+            elif verdict != "KILLED" and not verdict.startswith("SURVIVED, proved equivalent"):
                 bad += 1
             print(f"{mutant} {verdict}", flush=True)
-            if verdict in ("ERROR", "NO BUILD", "LINE GONE", "TIMEOUT"):
+            if output and verdict != "KILLED" and not verdict.startswith("SURVIVED"):
+                print(output[-2000:])
+            elif verdict.startswith("SURVIVED, waiver"):
                 print(output[-2000:])
     print(f"mutants: {len(rows)} run, {len(rows) - bad} killed, waived or listed as known")
     print(f"{len(rows) - bad} passed, {bad} failed")
