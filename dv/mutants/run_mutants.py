@@ -162,6 +162,25 @@ def run_mutant(row, args, waived):
     return row["id"], verdict, output
 
 
+def prove_only(args):
+    rows = {row["id"]: row for row in load_rows()}
+    bad = 0
+    for mutant in args.prove:
+        if mutant not in rows:
+            print(f"{mutant} is not a row of mutants.tsv")
+            bad += 1
+            continue
+        copy = (ROOT / args.build / mutant).resolve()
+        error = apply_mutant(rows[mutant], copy)
+        verdict, log = ("LINE GONE", error) if error else prove(rows[mutant], copy, args)
+        print(f"{mutant} {verdict}", flush=True)
+        if verdict != "PROVED":
+            print(log[-2000:])
+            bad += 1
+    print(f"{len(args.prove) - bad} passed, {bad} failed")
+    return 1 if bad else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
@@ -172,7 +191,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--all", action="store_true", help="also units not yet in CI")
     parser.add_argument("--only", nargs="+", metavar="ID", help="run these rows alone")
+    parser.add_argument("--prove", nargs="+", metavar="ID",
+                        help="run only the equivalence proofs of these rows")
     args = parser.parse_args()
+
+    if args.prove:
+        return prove_only(args)
 
     units = load_list("ci_units.txt")
     waived = load_list("waived.txt")
