@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -97,7 +98,7 @@ def write_proof(row, copy, args):
                  "flatten",
                  # interface fields the unit does not read are left undriven by the shell
                  "setundef -undriven -zero",
-                 # both designs power up at zero; every register a proof follows is reset
+                 # Zero power-up state in both designs. Every register a proof follows is reset.
                  "setundef -zero -init",
                  "opt_clean",
                  ""]
@@ -106,17 +107,34 @@ def write_proof(row, copy, args):
     return job, ""
 
 
+def stop_session(leader):
+    # The solvers run in process groups of their own, so every process of the session goes
+    for entry in Path("/proc").iterdir():
+        if entry.name.isdigit():
+            try:
+                if os.getsid(int(entry.name)) == leader:
+                    os.kill(int(entry.name), signal.SIGKILL)
+            except (ProcessLookupError, PermissionError):
+                pass
+
+
 def prove(row, copy, args):
     job, error = write_proof(row, copy, args)
     if job is None:
         return "PROOF ERROR", error
-    command = ["eqy", "-f", job.name, "-d", row["id"], "-j", "1"]
     if shutil.which("eqy") is None:
         return "PROOF ERROR", "eqy is not on PATH"
     shutil.rmtree(job.parent / row["id"], ignore_errors=True)
-    result = subprocess.run(command, cwd=job.parent, capture_output=True, text=True)
-    output = result.stdout + result.stderr
-    if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", output):
+    command = ["eqy", "-f", job.name, "-d", row["id"], "-j", "1"]
+    process = subprocess.Popen(command, cwd=job.parent, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=args.proof_timeout)
+    except subprocess.TimeoutExpired:
+        stop_session(process.pid)
+        output, _ = process.communicate()
+        return "NOT PROVED (time-out)", output
+    if process.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", output):
         return "PROVED", output
     return "NOT PROVED", output
 
@@ -193,6 +211,7 @@ def main():
     parser.add_argument("--only", nargs="+", metavar="ID", help="run these rows alone")
     parser.add_argument("--prove", nargs="+", metavar="ID",
                         help="run only the equivalence proofs of these rows")
+    parser.add_argument("--proof-timeout", type=int, default=3600, metavar="SECONDS")
     args = parser.parse_args()
 
     if args.prove:
