@@ -77,7 +77,7 @@ model:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim="$(SIM_CMD)" \
 	  --random-init="$(SIM_RANDOM_INIT)" --param="$(SIM_PARAM)" \
-	  --build-error="$(SIM_BUILD_ERROR_RE)" --build $(BUILD)/mutants --jobs $(JOBS)
+	  --build-error="$(SIM_BUILD_ERROR_RE)" --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANTS_FLAGS)
 
 synth:
 	@set -eo pipefail; for build in $(SHIPPED_BUILDS); do \
