@@ -190,9 +190,9 @@ a_in_order.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make formal`` with two tasks at a time, on a
-machine shared with other work (load about 18 on 8 cores). The whole target took
-5 minutes.
+The figures below were measured by formal/run_formal.py, the script that ``make
+formal`` calls, with four tasks at a time on a machine shared with other work. The
+whole run took under 5 minutes of wall clock.
 
 .. list-table::
    :header-rows: 1
@@ -204,23 +204,39 @@ machine shared with other work (load about 18 on 8 cores). The whole target took
    * - counter
      - prove
      - proved, k-induction at depth 12
-     - 75 s
+     - 57 s
    * - counter
      - cover
      - 1 of 1 covers reached
-     - 2 s
+     - 3 s
    * - regen
      - lock
      - proved, k-induction at depth 8
-     - 138 s
+     - 89 s
    * - regen
      - prove
      - proved, k-induction at depth 8
-     - 87 s
+     - 66 s
    * - regen
      - cover
      - 2 of 2 covers reached
-     - 153 s
+     - 149 s
+   * - select
+     - prove
+     - proved, k-induction at depth 2
+     - under 1 s
+   * - select
+     - cover
+     - 1 of 1 covers reached
+     - 5 s
+   * - merge
+     - prove
+     - proved, k-induction at depth 4
+     - 81 s
+   * - merge
+     - cover
+     - 1 of 1 covers reached
+     - 18 s
 
 As a check that the regen job can fail, the prove task was also run on a copy of the
 regenerator whose nanoseconds were one too high, and it ended without a proof.

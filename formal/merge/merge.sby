@@ -19,12 +19,12 @@ read_slang --top merge_harness dnd_pkg.sv dnd_time_bus_if.sv dnd_tick_if.sv dnd_
 prep -top merge_harness
 
 [files]
-rtl/dnd_pkg.sv
-rtl/if/dnd_time_bus_if.sv
-rtl/if/dnd_tick_if.sv
-rtl/if/dnd_rx_if.sv
-rtl/if/dnd_queue_if.sv
-rtl/common/dnd_ram_1r1w.sv
-rtl/ingress/dnd_ingress_port.sv
-rtl/ingress/dnd_merge_queue.sv
-formal/merge/merge_harness.sv
+../../rtl/dnd_pkg.sv
+../../rtl/if/dnd_time_bus_if.sv
+../../rtl/if/dnd_tick_if.sv
+../../rtl/if/dnd_rx_if.sv
+../../rtl/if/dnd_queue_if.sv
+../../rtl/common/dnd_ram_1r1w.sv
+../../rtl/ingress/dnd_ingress_port.sv
+../../rtl/ingress/dnd_merge_queue.sv
+merge_harness.sv

@@ -19,9 +19,9 @@ read_slang --top select_harness dnd_pkg.sv dnd_tick_if.sv dnd_sel_if.sv dnd_csr_
 prep -top select_harness
 
 [files]
-rtl/dnd_pkg.sv
-rtl/if/dnd_tick_if.sv
-rtl/if/dnd_sel_if.sv
-rtl/if/dnd_csr_if.sv
-rtl/servo/dnd_source_select.sv
-formal/select/select_harness.sv
+../../rtl/dnd_pkg.sv
+../../rtl/if/dnd_tick_if.sv
+../../rtl/if/dnd_sel_if.sv
+../../rtl/if/dnd_csr_if.sv
+../../rtl/servo/dnd_source_select.sv
+select_harness.sv
