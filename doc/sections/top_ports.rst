@@ -96,8 +96,8 @@ dnd_top has flat ports. Per-port buses are packed arrays indexed by port number
      - seconds
    * - time_ns
      - out
-     - 30
-     - nanoseconds
+     - 32
+     - nanoseconds, below 10^9, so bits 31:30 read zero
    * - time_frac
      - out
      - 16
@@ -121,3 +121,5 @@ dnd_top has flat ports. Per-port buses are packed arrays indexed by port number
 
 The time outputs are one coherent sample: time_sec, time_ns and time_frac are the time of
 the cycle numbered time_cycle, and the pair advances by one cycle and F every clock.
+time_sec and time_ns form the usual 80-bit time of day (48-bit seconds and 32-bit
+nanoseconds).

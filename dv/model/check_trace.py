@@ -91,8 +91,8 @@ def parse(line, number, notes=None):
 
 
 class Checker:
-    def __init__(self, max_report, drift_en=True):
-        self.servo = m.Servo()
+    def __init__(self, max_report, drift_en=True, ports=8):
+        self.servo = m.Servo(ports)
         self.hold = m.HoldoverMemory(drift_en)
         self.expected = []
         self.matches = 0
@@ -570,9 +570,11 @@ def main():
                         help="fail when the share within the limit is below this")
     parser.add_argument("--drift-en", type=int, choices=(0, 1), default=1,
                         help="DRIFT_EN of the build that wrote the trace")
+    parser.add_argument("--ports", type=int, default=8,
+                        help="NUM_PORTS of the build that wrote the trace")
     args = parser.parse_args()
 
-    checker = Checker(args.max_report, bool(args.drift_en))
+    checker = Checker(args.max_report, bool(args.drift_en), args.ports)
     unparsed = []
     notes = []
     with open(args.trace, encoding="ascii") as trace:

@@ -27,6 +27,9 @@ module dnd_tb_axi #(
   // A request that never completes ends the run through the watchdog
   localparam int RESPONSE_LIMIT = 2000;
 
+  // bready and rready stay high. Lowering them at the end of one request and raising
+  // them for the next in the same time step loses the second assignment in Verilator.
+
   int writes = 0;
   int reads = 0;
   int failures = 0;
@@ -38,11 +41,11 @@ module dnd_tb_axi #(
     wvalid  = 1'b0;
     wdata   = '0;
     wstrb   = '0;
-    bready  = 1'b0;
+    bready  = 1'b1;
     arvalid = 1'b0;
     araddr  = '0;
     arprot  = '0;
-    rready  = 1'b0;
+    rready  = 1'b1;
   end
 
   // Both tasks start driving in the cycle after the posedge the caller last waited on
@@ -56,7 +59,6 @@ module dnd_tb_axi #(
     wvalid  <= 1'b1;
     wdata   <= data;
     wstrb   <= strobes;
-    bready  <= 1'b1;
     while (!(address_done && data_done)) begin
       @(posedge clk);
       if (awvalid && awready) begin
@@ -74,7 +76,6 @@ module dnd_tb_axi #(
       if (++waited > RESPONSE_LIMIT) $fatal(1, "AXI write to 0x%03x got no response", address);
     end while (!bvalid);
     resp = bresp;
-    bready <= 1'b0;
     writes++;
   endtask
 
@@ -82,7 +83,6 @@ module dnd_tb_axi #(
     int waited = 0;
     arvalid <= 1'b1;
     araddr  <= ADDR_W'(address);
-    rready  <= 1'b1;
     do begin
       @(posedge clk);
       if (++waited > RESPONSE_LIMIT) $fatal(1, "AXI read of 0x%03x not accepted", address);
@@ -94,8 +94,72 @@ module dnd_tb_axi #(
     end while (!rvalid);
     data = rdata;
     resp = rresp;
-    rready <= 1'b0;
     reads++;
+  endtask
+
+  // Requests placed in an exact cycle, for the cycles around a reset. complete() then
+  // takes them through their handshakes.
+  task automatic present_write(input int address, input logic [31:0] data);
+    awvalid <= 1'b1;
+    awaddr  <= ADDR_W'(address);
+    wvalid  <= 1'b1;
+    wdata   <= data;
+    wstrb   <= 4'hF;
+  endtask
+
+  task automatic present_read(input int address);
+    arvalid <= 1'b1;
+    araddr  <= ADDR_W'(address);
+  endtask
+
+  // Edges counted from the call to each address handshake, and the two responses
+  task automatic complete(input bit with_write, input bit with_read, output int aw_edges,
+                          output int w_edges, output int ar_edges, output logic [1:0] write_resp,
+                          output logic [31:0] read_data, output logic [1:0] read_resp);
+    bit aw_done = !with_write;
+    bit w_done = !with_write;
+    bit b_done = !with_write;
+    bit ar_done = !with_read;
+    bit r_done = !with_read;
+    int waited = 0;
+    aw_edges = -1;
+    w_edges = -1;
+    ar_edges = -1;
+    write_resp = 2'bxx;
+    read_data = 'x;
+    read_resp = 2'bxx;
+    while (!(aw_done && w_done && b_done && ar_done && r_done)) begin
+      @(posedge clk);
+      waited++;
+      if (!aw_done && awvalid && awready) begin
+        aw_done  = 1'b1;
+        aw_edges = waited;
+        awvalid <= 1'b0;
+      end
+      if (!w_done && wvalid && wready) begin
+        w_done  = 1'b1;
+        w_edges = waited;
+        wvalid <= 1'b0;
+      end
+      if (!b_done && aw_edges >= 0 && w_edges >= 0 && waited > aw_edges && waited > w_edges &&
+          bvalid) begin
+        b_done = 1'b1;
+        write_resp = bresp;
+        writes++;
+      end
+      if (!ar_done && arvalid && arready) begin
+        ar_done  = 1'b1;
+        ar_edges = waited;
+        arvalid <= 1'b0;
+      end
+      if (!r_done && ar_edges >= 0 && waited > ar_edges && rvalid) begin
+        r_done = 1'b1;
+        read_data = rdata;
+        read_resp = rresp;
+        reads++;
+      end
+      if (waited > RESPONSE_LIMIT) $fatal(1, "AXI requests placed before a reset never completed");
+    end
   endtask
 
 endmodule

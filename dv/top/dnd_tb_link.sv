@@ -180,6 +180,9 @@ module dnd_tb_link #(
 
   function automatic void service(link_cfg cfg, longint now);
     bit valid_now = 1'b0;
+    bit next_strobe;
+    bit next_valid;
+    bit next_error;
     driving = 1'b0;
 
     if (cfg.send && cfg.master != null) begin
@@ -193,15 +196,14 @@ module dnd_tb_link #(
     end
     if (cfg.other_per_update > 0.0 && !busy && now >= next_other) plan_other(cfg, now);
 
-    // Only changes are driven, which keeps the simulator from waking the ports
-    if (rx_strobe) rx_strobe <= 1'b0;
-    if (rx_valid) rx_valid <= 1'b0;
-    if (rx_error) rx_error <= 1'b0;
+    next_strobe = 1'b0;
+    next_valid  = 1'b0;
+    next_error  = 1'b0;
     if (busy && valid_cycle == now) begin
-      rx_valid   <= 1'b1;
+      next_valid = 1'b1;
+      next_error = active.error;
       rx_channel <= active.channel;
       rx_payload <= active.payload;
-      rx_error   <= active.error;
       busy = 1'b0;
       valid_now = 1'b1;
       driving = 1'b1;
@@ -209,18 +211,25 @@ module dnd_tb_link #(
     if (!busy && pending.size() > 0 && pending[0].strobe <= now) begin
       active = pending.pop_front();
       if (active.timed && active.strobe < now) cfg.bumped++;
-      rx_strobe <= 1'b1;
+      next_strobe = 1'b1;
       driving = 1'b1;
       if (active.gap == 0 && !valid_now) begin
-        rx_valid   <= 1'b1;
+        next_valid = 1'b1;
+        next_error = active.error;
         rx_channel <= active.channel;
         rx_payload <= active.payload;
-        rx_error   <= active.error;
       end else begin
         busy = 1'b1;
         valid_cycle = now + (active.gap == 0 ? 1 : active.gap);
       end
     end
+
+    // Only changes are driven, which keeps the simulator from waking the ports. Each
+    // output takes at most one assignment per time step, because Verilator keeps the
+    // first of two.
+    if (rx_strobe != next_strobe) rx_strobe <= next_strobe;
+    if (rx_valid != next_valid) rx_valid <= next_valid;
+    if (rx_error != next_error) rx_error <= next_error;
   endfunction
 
   // The next cycle with work to do. The link sleeps in between, and looks at its settings

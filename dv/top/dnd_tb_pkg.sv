@@ -2,6 +2,7 @@
 package dnd_tb_pkg;
 
   localparam int PORTS = 8;
+  localparam int TIME_NS_W = 32;
   localparam real CYCLE_NS = 5.0 / 3.0;
   localparam int HALF_PERIOD = 1;
   localparam real NS_PER_SEC = 1.0e9;
@@ -261,11 +262,14 @@ package dnd_tb_pkg;
   localparam int REG_STATUS = 'h010;
   localparam int REG_IRQ_STATUS = 'h014;
   localparam int REG_TIME_FRAC_LO = 'h020;
+  localparam int REG_TIME_FRAC_HI = 'h024;
+  localparam int REG_TIME_NS = 'h028;
   localparam int REG_TIME_SEC_LO = 'h02C;
   localparam int REG_TIME_SEC_HI = 'h030;
   localparam int REG_PBO_FRAC = 'h040;
   localparam int REG_PBO_NS = 'h044;
   localparam int REG_PBO_SEC_LO = 'h048;
+  localparam int REG_PBO_SEC_HI = 'h04C;
   localparam int REG_STEP_FRAC_LO = 'h050;
   localparam int REG_STEP_FRAC_HI = 'h054;
   localparam int REG_STEP_NS = 'h058;

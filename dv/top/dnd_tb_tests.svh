@@ -95,22 +95,41 @@ task automatic apply_reset(input int cycles);
   repeat (3) @(posedge clk);
 endtask
 
-// Time bus after release: invalid in cycles 0 to 3, then time 0 at cycle number 0
+// Time bus after release: invalid in cycles 0 to 3, then time 0 at cycle number 0 and
+// one nominal cycle (1 ns and 0xAAAA of fraction) later; pps and tick rise in cycle 6
 task automatic check_release();
-  for (int after = 0; after <= 4; after++) begin
+  for (int after = 0; after <= 7; after++) begin
     @(negedge clk);
     if (after < 4) begin
       check(!time_valid, $sformatf("time_valid high in cycle %0d after reset", after));
-      check(!pps && !tick && !irq, $sformatf("pps, tick or irq high in cycle %0d", after));
-    end else begin
+    end else if (after == 4) begin
       check(time_valid && time_sec == 0 && time_ns == 0 && time_frac == 0 && time_cycle == 0,
             $sformatf(
-            "cycle 4 after reset shows valid %0d, %0d s %0d ns, cycle %0d",
+            "cycle 4 after reset shows valid %0d, %0d s 0x%08x ns, cycle %0d",
             time_valid,
             time_sec,
             time_ns,
             time_cycle
             ));
+    end else if (after == 5) begin
+      check(time_valid && time_sec == 0 && time_ns == 1 && time_frac == 16'hAAAA &&
+                time_cycle == 1, $sformatf(
+            "cycle 5 after reset shows valid %0d, %0d s 0x%08x ns frac 0x%04x, cycle %0d",
+            time_valid,
+            time_sec,
+            time_ns,
+            time_frac,
+            time_cycle
+            ));
+    end
+    if (after < 6) begin
+      check(!pps && !tick && !irq, $sformatf("pps, tick or irq high in cycle %0d", after));
+    end else if (after == 6) begin
+      check(pps && tick && !irq, $sformatf(
+            "cycle 6 after reset shows pps %0d, tick %0d, irq %0d", pps, tick, irq));
+    end else begin
+      check(pps && !tick && !irq, $sformatf(
+            "cycle 7 after reset shows pps %0d, tick %0d, irq %0d", pps, tick, irq));
     end
   end
   @(posedge clk);
@@ -128,9 +147,26 @@ task automatic check_reset_registers();
   end
   expect_reg(REG_UPD_INT, 18310, '1, "after reset");
   expect_reg(REG_UPD_FRAC, 32'h8C00, '1, "after reset");
+  expect_reg(REG_TIME_NS, 0, '1, "time snapshot after reset");
   reg_read(REG_TIME_FRAC_LO, data);
+  check_time_ns_reg("time after reset");
   expect_reg(REG_TIME_SEC_LO, 0, '1, "time after reset");
   expect_reg(REG_TIME_SEC_HI, 0, '1, "time after reset");
+endtask
+
+// The nanosecond registers are 32 bits wide, with 31:30 reading zero below 10^9
+task automatic check_time_ns_reg(input string why);
+  logic [31:0] data;
+  reg_read(REG_TIME_NS, data);
+  check(data[31:30] == 2'b00 && data < 32'd1_000_000_000, $sformatf(
+        "%s: TIME_NS reads 0x%08x", why, data));
+endtask
+
+task automatic check_step_ns_reg();
+  reg_write(REG_STEP_NS, 32'd999_999_999);
+  expect_reg(REG_STEP_NS, 32'd999_999_999, '1, "STEP_NS read back");
+  reg_write(REG_STEP_NS, 0);
+  expect_reg(REG_STEP_NS, 0, '1, "STEP_NS read back");
 endtask
 
 // Programming
@@ -201,7 +237,7 @@ endtask
 task automatic program_common();
   program_rate(RATE_LOG2);
   program_gains(RATE_LOG2, ACQUIRE_FRACTION, TRACK_FRACTION);
-  program_regen(REGEN_RATE_LOG2, 8'hFF);
+  program_regen(REGEN_RATE_LOG2, 8'((1 << NUM_PORTS) - 1));
 endtask
 
 // A master on a port, reading sec + ns at the current cycle
@@ -344,6 +380,11 @@ task automatic check_transmit(input int min_offers);
 endtask
 
 task automatic finish_test();
+  check(reset_cycles > 0 && reset_violations == 0, $sformatf(
+        "%0d of %0d cycles in reset with a ready, response, offer or output high",
+        reset_violations, reset_cycles));
+  check(bus_cycles > 0 && bus_violations == 0, $sformatf(
+        "%0d of %0d valid bus cycles with time_ns at 10^9 or above", bus_violations, bus_cycles));
   $display("checks: %0d, failed: %0d, trace lines: %0d", checks, errors, u_trace.lines);
   if (errors == 0 && checks >= min_checks) begin
     $display("TEST PASSED");
@@ -364,10 +405,12 @@ endtask
 
 task automatic test_smoke();
   bit locked;
+  logic [31:0] data;
   cycle_limit = 30_000_000;
   apply_reset(8);
   check_release();
   check_reset_registers();
+  check_step_ns_reg();
   start_master(0, START_SEC, START_NS, 40.0, 0.0, 1);
   u_trace.reference = 0;
   program_common();
@@ -378,6 +421,11 @@ task automatic test_smoke();
   wait_ticks(64);
   foreach (txs[p]) txs[p].expect_quality = links[0].quality + 1;
   check_te_span(256, TRACK_LIMIT_PS, "smoke tracking");
+  reg_read(REG_TIME_FRAC_LO, data);
+  check_time_ns_reg("tracking");
+  reg_read(REG_PBO_FRAC, data);
+  reg_read(REG_PBO_NS, data);
+  check(data[31:30] == 2'b00, $sformatf("smoke: PBO_NS reads 0x%08x", data));
   expect_reg(REG_STATUS, {16'd0, 4'(links[0].quality + 1), 1'b0, 3'd0, 3'd0, 1'b1, 2'd0, MODE_TRACK
              }, 32'h0000_F713, "tracking");
   check_transmit(8);
@@ -587,8 +635,8 @@ task automatic test_reset_mid();
   // First cycle after release: a write, a lone valid on port 2, strobe and valid on port 3
   direct_payload <= time_payload(5, 0, 1, 1, 0);
   direct_channel <= 8'(TIME_CHANNEL);
-  direct_valid   <= 8'b0000_1110;
-  direct_strobe  <= 8'b0000_1000;
+  direct_valid   <= NUM_PORTS'(8'b0000_1110);
+  direct_strobe  <= NUM_PORTS'(8'b0000_1000);
   fork
     begin
       @(posedge clk);
@@ -1038,6 +1086,316 @@ task automatic test_restart();
   finish_test();
 endtask
 
+// Every register with a fixed reset value, and the framing count the pairing table
+// predicts. The snapshot words are read before their low word takes a new snapshot.
+// The table is two arrays because an array of structs as a localparam stops Verilator
+// with an internal fault.
+localparam int RESET_ADDRESSES[58] = '{
+    'h000,
+    'h008,
+    'h00C,
+    'h014,
+    'h018,
+    'h024,
+    'h028,
+    'h02C,
+    'h030,
+    'h034,
+    'h03C,
+    'h044,
+    'h048,
+    'h04C,
+    'h050,
+    'h054,
+    'h058,
+    'h05C,
+    'h060,
+    'h064,
+    'h068,
+    'h070,
+    'h074,
+    'h078,
+    'h07C,
+    'h080,
+    'h084,
+    'h088,
+    'h08C,
+    'h090,
+    'h094,
+    'h098,
+    'h09C,
+    'h0A0,
+    'h0A4,
+    'h0A8,
+    'h0AC,
+    'h0B0,
+    'h0B4,
+    'h0B8,
+    'h0BC,
+    'h0C0,
+    'h0C4,
+    'h0C8,
+    'h0CC,
+    'h100,
+    'h104,
+    'h108,
+    'h10C,
+    'h110,
+    'h114,
+    'h118,
+    'h11C,
+    'h120,
+    'h124,
+    'h128,
+    'h010,
+    'h004
+};
+
+localparam logic [31:0] RESET_VALUES[58] = '{
+    32'h444E_4401,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'hAAAA_AAAB,
+    32'h0000_01AA,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h15D8_67C4,
+    32'h0014_0000,
+    32'd16,
+    32'h0064_0000,
+    32'd4,
+    32'd1000,
+    32'h0004_1010,
+    32'h0014_0000,
+    32'h0032_0000,
+    32'h0004_0000,
+    32'd13,
+    32'hFFFF_FFFF,
+    32'h001E_0408,
+    32'h0040_0020,
+    32'h0000_8C00,
+    32'd18310,
+    32'd600000,
+    32'd1000000,
+    32'h0000_0000,
+    32'h0020_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_F000,
+    32'h0000_0000
+};
+
+task automatic check_all_reset_values(input string why);
+  logic [31:0] build = {20'd0, 4'(NUM_PORTS), 6'd0, REGEN_EN, DRIFT_EN};
+  foreach (RESET_ADDRESSES[i]) begin
+    if (RESET_ADDRESSES[i] == REG_BUILD) expect_reg(REG_BUILD, build, '1, why);
+    else expect_reg(RESET_ADDRESSES[i], RESET_VALUES[i], '1, why);
+  end
+  check_time_ns_reg(why);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    expect_reg(port_reg(p, REG_PORT_CTRL), 32'h0880_0000, '1, why);
+    expect_reg(port_reg(p, REG_RX_LATENCY), 0, '1, why);
+    expect_reg(port_reg(p, REG_PATH_DELAY), 0, '1, why);
+    expect_reg(port_reg(p, REG_PORT_STATUS), 32'h0000_0F00, '1, why);
+    expect_reg(port_reg(p, REG_CNT_FRAMING), framing_expected[p], '1, $sformatf(
+               "%s, framing from the pairing table", why));
+    for (int offset = REG_CNT_ERROR_FLAG; offset <= REG_CNT_FAILURES; offset += 4) begin
+      expect_reg(port_reg(p, offset), 0, '1, why);
+    end
+  end
+endtask
+
+// Reset and release at exact edges, without the three-cycle wait of apply_reset
+task automatic assert_reset();
+  @(posedge clk);
+  rst_n <= 1'b0;
+endtask
+
+// A reset on its own while two masters send, eight ports offer and the loop tracks. Its
+// length and its place within the update interval are drawn from the seed.
+task automatic test_reset_alone();
+  bit locked;
+  bit reached;
+  int length;
+  int delay;
+  cycle_limit = 60_000_000;
+  length = $urandom_range(1, 12);
+  delay = $urandom_range(0, 18_309);
+  apply_reset(8);
+  check_release();
+  start_master(0, START_SEC, START_NS, 40.0, 0.0, 1);
+  start_master(1, START_SEC, START_NS + 1000.0, 40.0, 0.0, 2);
+  links[1].master.base_cycle = links[0].master.base_cycle;
+  links[0].other_per_update = 6.0;
+  links[1].other_per_update = 6.0;
+  u_trace.reference = 0;
+  program_common();
+  program_port(0, 0);
+  reg_write(REG_CTRL, 1);
+  lock_on(0, locked);
+  if (!locked) give_up("reset_alone: no lock on port 0");
+  program_port(1, 1);
+  wait_state(1, PORT_STANDBY, 64, reached);
+  wait_ticks(16);
+  repeat (delay) @(posedge clk);
+  $display("reset_alone: %0d cycles of reset, %0d cycles after an update tick", length, delay);
+
+  assert_reset();
+  repeat (length) @(posedge clk);
+  clear_tx_counts();
+  rst_n <= 1'b1;
+  repeat (3) @(posedge clk);
+  check_release();
+
+  // The links keep sending, but every port is disabled and no port may offer
+  repeat (2000) @(posedge clk);
+  check_all_reset_values("after a reset on its own");
+  foreach (txs[p]) begin
+    check(txs[p].offers == 0, $sformatf("reset_alone: port %0d offered %0d broadcasts", p,
+                                        txs[p].offers));
+  end
+
+  program_common();
+  program_port(0, 0);
+  reg_write(REG_CTRL, 1);
+  lock_on(0, locked);
+  check(locked, "reset_alone: no lock after the reset");
+  if (locked) check_te_span(64, TRACK_LIMIT_PS, "after the reset");
+  check_transmit(4);
+  finish_test();
+endtask
+
+// Requests around a release. First AW, W and AR for one register are held through a
+// reset: none may be taken before cycle 0, all are taken at its end, and the read
+// returns the old value. Then requests and broadcasts are placed in the cycle before
+// release and in cycle 0.
+task automatic test_reset_first();
+  localparam logic [31:0] TIMERS_HELD = 32'h0030_0010;
+  localparam logic [31:0] TIMERS_FIRST = 32'h0018_000C;
+  localparam logic [31:0] TIMERS_RESET = 32'h0040_0020;
+  bit locked;
+  int length;
+  int aw_edges;
+  int w_edges;
+  int ar_edges;
+  logic [1:0] write_resp;
+  logic [31:0] read_data;
+  logic [1:0] read_resp;
+  cycle_limit = 40_000_000;
+  length = $urandom_range(1, 12);
+  apply_reset(8);
+  check_release();
+  reg_write(REG_SEL_TIMERS, TIMERS_FIRST);
+
+  // Held through reset: the handshakes close the cycle 0 that starts length + 3 edges on
+  assert_reset();
+  u_axi.present_write(REG_SEL_TIMERS, TIMERS_HELD);
+  u_axi.present_read(REG_SEL_TIMERS);
+  fork
+    u_axi.complete(1'b1, 1'b1, aw_edges, w_edges, ar_edges, write_resp, read_data, read_resp);
+    begin
+      repeat (length) @(posedge clk);
+      clear_tx_counts();
+      rst_n <= 1'b1;
+    end
+  join
+  $display("reset_first: %0d cycles of reset, AW, W and AR taken after %0d, %0d and %0d edges",
+           length, aw_edges, w_edges, ar_edges);
+  check(aw_edges == length + 4 && w_edges == length + 4 && ar_edges == length + 4, $sformatf(
+        "reset_first: held requests taken after %0d, %0d, %0d edges, %0d expected",
+        aw_edges, w_edges, ar_edges, length + 4));
+  check(write_resp == 2'b00 && read_resp == 2'b00, $sformatf(
+        "reset_first: held requests answered %0d and %0d", write_resp, read_resp));
+  check(read_data == TIMERS_RESET, $sformatf(
+        "reset_first: read with its write in the same cycle returned 0x%08x", read_data));
+  expect_reg(REG_SEL_TIMERS, TIMERS_HELD, '1, "write held through reset");
+
+  // Cycle -1: a lone strobe on port 1 and a lone valid on port 4, both ignored
+  direct_payload <= time_payload(5, 0, 1, 1, 0);
+  direct_channel <= 8'(TIME_CHANNEL);
+  assert_reset();
+  repeat (length) @(posedge clk);
+  clear_tx_counts();
+  rst_n <= 1'b1;
+  repeat (2) @(posedge clk);
+  direct_strobe <= NUM_PORTS'(8'b0000_0010);
+  direct_valid  <= NUM_PORTS'(8'b0001_0000);
+  @(posedge clk);
+
+  // Cycle 0: AW, W and AR for one register; valid on port 1 (its strobe came before the
+  // release), strobe and valid on port 2, a strobe on port 3 with its valid in cycle 1,
+  // and a lone valid on port 5
+  direct_strobe <= NUM_PORTS'(8'b0000_1100);
+  direct_valid  <= NUM_PORTS'(8'b0010_0110);
+  u_axi.present_write(REG_SEL_TIMERS, TIMERS_FIRST);
+  u_axi.present_read(REG_SEL_TIMERS);
+  fork
+    check_release();
+    u_axi.complete(1'b1, 1'b1, aw_edges, w_edges, ar_edges, write_resp, read_data, read_resp);
+    begin
+      @(posedge clk);
+      direct_strobe <= '0;
+      direct_valid  <= NUM_PORTS'(8'b0000_1000);
+      @(posedge clk);
+      direct_valid <= '0;
+    end
+  join
+  check(aw_edges == 1 && w_edges == 1 && ar_edges == 1, $sformatf(
+        "reset_first: requests of cycle 0 taken after %0d, %0d, %0d edges, 1 expected",
+        aw_edges, w_edges, ar_edges));
+  check(write_resp == 2'b00 && read_resp == 2'b00, $sformatf(
+        "reset_first: requests of cycle 0 answered %0d and %0d", write_resp, read_resp));
+  check(read_data == TIMERS_RESET, $sformatf(
+        "reset_first: read of cycle 0 returned 0x%08x", read_data));
+  expect_reg(REG_SEL_TIMERS, TIMERS_FIRST, '1, "write of cycle 0");
+  repeat (16) @(posedge clk);
+  check(framing_expected[1] == 1 && framing_expected[2] == 0 && framing_expected[3] == 0 &&
+            framing_expected[4] == 0 && framing_expected[5] == 1,
+        "reset_first: pairing table disagrees with the planned framing");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    expect_reg(port_reg(p, REG_CNT_FRAMING), framing_expected[p], '1, $sformatf(
+               "framing after broadcasts around the release, port %0d", p));
+  end
+
+  // The block locks normally afterwards
+  start_master(0, START_SEC, START_NS, 40.0, 0.0, 1);
+  u_trace.reference = 0;
+  program_common();
+  program_port(0, 0);
+  reg_write(REG_CTRL, 1);
+  lock_on(0, locked);
+  check(locked, "reset_first: no lock after the accesses around the release");
+  if (locked) check_te_span(64, TRACK_LIMIT_PS, "after the release");
+  finish_test();
+endtask
+
 initial begin
   string name;
   foreach (txs[p]) txs[p] = new();
@@ -1045,9 +1403,14 @@ initial begin
   check(check_of({56'h12_3456_789A_BCDE, 8'h00}) == 8'hCF, "check field of the example");
   check_gain_rule();
   if (!$value$plusargs("test=%s", name)) name = "smoke";
-  $display("test %s, DRIFT_EN %0d, REGEN_EN %0d", name, DRIFT_EN, REGEN_EN);
+  $display("test %s, NUM_PORTS %0d, DRIFT_EN %0d, REGEN_EN %0d", name, NUM_PORTS, DRIFT_EN,
+           REGEN_EN);
   case (name)
     "smoke", "random_init": test_smoke();
+    "smoke_ports2": begin
+      if (NUM_PORTS != 2) give_up($sformatf("smoke_ports2 built with %0d ports", NUM_PORTS));
+      test_smoke();
+    end
     "accept_clean": test_accept(1'b0, 4000, 8000);
     "accept_stress": test_accept(1'b1, 4000, 8000);
     "accept_clean_short": test_accept(1'b0, 1000, 2000);
@@ -1055,6 +1418,8 @@ initial begin
     "failover": test_failover();
     "babble": test_babble();
     "reset_mid": test_reset_mid();
+    "reset_alone": test_reset_alone();
+    "reset_first": test_reset_first();
     "holdover": test_holdover();
     "step_burst": test_step_burst();
     "soft_step": test_soft_step();

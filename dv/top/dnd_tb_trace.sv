@@ -1,5 +1,7 @@
 // Per-update trace of the units inside dnd_top, and our time error against a master
-module dnd_tb_trace (
+module dnd_tb_trace #(
+    parameter int NUM_PORTS = 8
+) (
     input logic   clk,
     input logic   rst_n,
     input longint cycle

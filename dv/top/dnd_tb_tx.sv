@@ -12,7 +12,7 @@ module dnd_tb_tx #(
     output logic        tx_refuse,
     input  logic        time_valid,
     input  logic [47:0] time_sec,
-    input  logic [29:0] time_ns,
+    input  logic [31:0] time_ns,
     input  logic [15:0] time_cycle
 );
 
@@ -113,7 +113,7 @@ module dnd_tb_tx #(
     );
     check(time_valid, {where, ": time bus not valid"});
     if (payload[63:62] == 2'd0) begin
-      check(payload[61:32] == time_ns && payload[31:28] == time_sec[3:0], {
+      check({2'b00, payload[61:32]} == time_ns && payload[31:28] == time_sec[3:0], {
             where, ": time message differs from the bus at its launch"});
     end else begin
       check({payload[61:32], payload[31:28], payload[27:18], payload[17:14]} == time_sec, {
@@ -140,6 +140,8 @@ module dnd_tb_tx #(
     tx_cfg cfg = txs[PORT];
     bit rose = tx_valid && !valid_before;
     bit taken = answer_driven && tx_valid;
+    bit next_commit;
+    bit next_refuse;
 
     if (!rst_n) begin
       expect_seq = 0;
@@ -189,16 +191,16 @@ module dnd_tb_tx #(
     end
     if (!tx_valid || taken) answer_pending = 1'b0;
 
-    // Drive the answer for this cycle
+    // Drive the answer for this cycle, with one assignment per output
     answer_driven = 1'b0;
-    tx_commit <= 1'b0;
-    tx_refuse <= 1'b0;
+    next_commit = 1'b0;
+    next_refuse = 1'b0;
     if (answer_pending) begin
       if (answer == ANSWER_SILENCE) begin
         answer_pending = 1'b0;
       end else if (answer_delay == 0) begin
-        tx_commit <= answer == ANSWER_COMMIT;
-        tx_refuse <= answer == ANSWER_REFUSE;
+        next_commit = answer == ANSWER_COMMIT;
+        next_refuse = answer == ANSWER_REFUSE;
         answer_driven  = 1'b1;
         answer_commit  = answer == ANSWER_COMMIT;
         answer_pending = 1'b0;
@@ -206,6 +208,8 @@ module dnd_tb_tx #(
         answer_delay--;
       end
     end
+    tx_commit <= next_commit;
+    tx_refuse <= next_refuse;
     valid_before = tx_valid;
   endfunction
 

@@ -12,6 +12,7 @@
 `endif
 
 module tb_top #(
+    parameter int NUM_PORTS = 8,
     parameter bit DRIFT_EN = `DND_TB_DRIFT_EN,
     parameter bit REGEN_EN = `DND_TB_REGEN_EN
 );
@@ -92,7 +93,7 @@ module tb_top #(
   // Time outputs
   logic                                 time_valid;
   logic [     SEC_W-1:0]                time_sec;
-  logic [      NS_W-1:0]                time_ns;
+  logic [ TIME_NS_W-1:0]                time_ns;
   logic [BUS_FRAC_W-1:0]                time_frac;
   logic [   CYCLE_W-1:0]                time_cycle;
   logic                                 pps;
@@ -209,11 +210,102 @@ module tb_top #(
       .irq          (irq)
   );
 
-  dnd_tb_trace u_trace (
+  dnd_tb_trace #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_trace (
       .clk  (clk),
       .rst_n(rst_n),
       .cycle(cycle)
   );
+
+  // Reset as the logic sees it: from the first edge with rst_n low to the third rising
+  // edge after rst_n rises
+  bit logic_in_reset = 1'b0;
+  int release_edges = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      logic_in_reset <= 1'b1;
+      release_edges  <= 0;
+    end else if (logic_in_reset) begin
+      release_edges <= release_edges + 1;
+      if (release_edges == 2) logic_in_reset <= 1'b0;
+    end
+  end
+
+  // Nothing may be accepted or offered while the logic is in reset
+  longint reset_cycles = 0;
+  int reset_violations = 0;
+
+  always @(negedge clk) begin
+    if (logic_in_reset) begin
+      reset_cycles++;
+      if (s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid || s_axi_rvalid) begin
+        reset_violations++;
+        $error("cycle %0d: AXI ready or response high in reset (aw %b w %b ar %b b %b r %b)",
+               cycle, s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid);
+      end
+      if (tx_valid != '0 || time_valid || pps || tick || irq) begin
+        reset_violations++;
+        $error("cycle %0d: output high in reset (tx_valid %b time_valid %b pps %b tick %b irq %b)",
+               cycle, tx_valid, time_valid, pps, tick, irq);
+      end
+    end
+  end
+
+  // Strobe pairing of every receive port, from the ingress table, for the framing count
+  // expected since the last release. The logic forgets every strobe while it is in reset.
+  typedef enum int {
+    PAIR_IDLE,
+    PAIR_PENDING,
+    PAIR_POISONED
+  } pairing_e;
+
+  pairing_e pairing[NUM_PORTS];
+  int framing_expected[NUM_PORTS];
+
+  always @(negedge clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (logic_in_reset) begin
+        pairing[port] = PAIR_IDLE;
+        framing_expected[port] = 0;
+      end else if (rx_valid[port] || rx_strobe[port]) begin
+        case (pairing[port])
+          PAIR_IDLE: begin
+            if (!rx_strobe[port]) framing_expected[port]++;
+            else if (!rx_valid[port]) pairing[port] = PAIR_PENDING;
+          end
+          PAIR_PENDING: begin
+            if (!rx_valid[port]) begin
+              framing_expected[port]++;
+              pairing[port] = PAIR_POISONED;
+            end else if (!rx_strobe[port]) begin
+              pairing[port] = PAIR_IDLE;
+            end
+          end
+          default: begin
+            framing_expected[port]++;
+            if (!rx_strobe[port]) pairing[port] = PAIR_IDLE;
+            else if (rx_valid[port]) pairing[port] = PAIR_PENDING;
+          end
+        endcase
+      end
+    end
+  end
+
+  // The nanoseconds of a valid time bus stay below 10^9, so the two upper bits read zero
+  longint bus_cycles = 0;
+  int bus_violations = 0;
+
+  always @(negedge clk) begin
+    if (time_valid) begin
+      bus_cycles++;
+      if (time_ns[TIME_NS_W-1:TIME_NS_W-2] != 2'b00 || time_ns >= TIME_NS_W'(1_000_000_000)) begin
+        bus_violations++;
+        if (bus_violations <= 10) $error("cycle %0d: time_ns reads 0x%08x", cycle, time_ns);
+      end
+    end
+  end
 
   // Without the regenerator every transmit output stays zero
   int idle_violations = 0;
