@@ -112,8 +112,8 @@ task automatic check_release();
             time_cycle
             ));
     end else if (after == 5) begin
-      check(time_valid && time_sec == 0 && time_ns == 1 && time_frac == 16'hAAAA &&
-                time_cycle == 1, $sformatf(
+      check(time_valid && time_sec == 0 && time_ns == 1 && time_frac == 16'hAAAA && time_cycle == 1,
+            $sformatf(
             "cycle 5 after reset shows valid %0d, %0d s 0x%08x ns frac 0x%04x, cycle %0d",
             time_valid,
             time_sec,
@@ -382,7 +382,9 @@ endtask
 task automatic finish_test();
   check(reset_cycles > 0 && reset_violations == 0, $sformatf(
         "%0d of %0d cycles in reset with a ready, response, offer or output high",
-        reset_violations, reset_cycles));
+        reset_violations,
+        reset_cycles
+        ));
   check(bus_cycles > 0 && bus_violations == 0, $sformatf(
         "%0d of %0d valid bus cycles with time_ns at 10^9 or above", bus_violations, bus_cycles));
   $display("checks: %0d, failed: %0d, trace lines: %0d", checks, errors, u_trace.lines);
@@ -1214,10 +1216,12 @@ localparam logic [31:0] RESET_VALUES[58] = '{
 
 task automatic check_all_reset_values(input string why);
   logic [31:0] build = {20'd0, 4'(NUM_PORTS), 6'd0, REGEN_EN, DRIFT_EN};
+  logic [31:0] data;
   foreach (RESET_ADDRESSES[i]) begin
     if (RESET_ADDRESSES[i] == REG_BUILD) expect_reg(REG_BUILD, build, '1, why);
     else expect_reg(RESET_ADDRESSES[i], RESET_VALUES[i], '1, why);
   end
+  reg_read(REG_TIME_FRAC_LO, data);
   check_time_ns_reg(why);
   for (int p = 0; p < NUM_PORTS; p++) begin
     expect_reg(port_reg(p, REG_PORT_CTRL), 32'h0880_0000, '1, why);
@@ -1278,8 +1282,8 @@ task automatic test_reset_alone();
   repeat (2000) @(posedge clk);
   check_all_reset_values("after a reset on its own");
   foreach (txs[p]) begin
-    check(txs[p].offers == 0, $sformatf("reset_alone: port %0d offered %0d broadcasts", p,
-                                        txs[p].offers));
+    check(txs[p].offers == 0, $sformatf(
+          "reset_alone: port %0d offered %0d broadcasts", p, txs[p].offers));
   end
 
   program_common();
@@ -1330,7 +1334,11 @@ task automatic test_reset_first();
            length, aw_edges, w_edges, ar_edges);
   check(aw_edges == length + 4 && w_edges == length + 4 && ar_edges == length + 4, $sformatf(
         "reset_first: held requests taken after %0d, %0d, %0d edges, %0d expected",
-        aw_edges, w_edges, ar_edges, length + 4));
+        aw_edges,
+        w_edges,
+        ar_edges,
+        length + 4
+        ));
   check(write_resp == 2'b00 && read_resp == 2'b00, $sformatf(
         "reset_first: held requests answered %0d and %0d", write_resp, read_resp));
   check(read_data == TIMERS_RESET, $sformatf(
@@ -1369,16 +1377,20 @@ task automatic test_reset_first();
   join
   check(aw_edges == 1 && w_edges == 1 && ar_edges == 1, $sformatf(
         "reset_first: requests of cycle 0 taken after %0d, %0d, %0d edges, 1 expected",
-        aw_edges, w_edges, ar_edges));
+        aw_edges,
+        w_edges,
+        ar_edges
+        ));
   check(write_resp == 2'b00 && read_resp == 2'b00, $sformatf(
         "reset_first: requests of cycle 0 answered %0d and %0d", write_resp, read_resp));
   check(read_data == TIMERS_RESET, $sformatf(
         "reset_first: read of cycle 0 returned 0x%08x", read_data));
   expect_reg(REG_SEL_TIMERS, TIMERS_FIRST, '1, "write of cycle 0");
   repeat (16) @(posedge clk);
-  check(framing_expected[1] == 1 && framing_expected[2] == 0 && framing_expected[3] == 0 &&
+  check(
+      framing_expected[1] == 1 && framing_expected[2] == 0 && framing_expected[3] == 0 &&
             framing_expected[4] == 0 && framing_expected[5] == 1,
-        "reset_first: pairing table disagrees with the planned framing");
+      "reset_first: pairing table disagrees with the planned framing");
   for (int p = 0; p < NUM_PORTS; p++) begin
     expect_reg(port_reg(p, REG_CNT_FRAMING), framing_expected[p], '1, $sformatf(
                "framing after broadcasts around the release, port %0d", p));

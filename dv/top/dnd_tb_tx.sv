@@ -193,16 +193,16 @@ module dnd_tb_tx #(
 
     // Drive the answer for this cycle, with one assignment per output
     answer_driven = 1'b0;
-    next_commit = 1'b0;
-    next_refuse = 1'b0;
+    next_commit   = 1'b0;
+    next_refuse   = 1'b0;
     if (answer_pending) begin
       if (answer == ANSWER_SILENCE) begin
         answer_pending = 1'b0;
       end else if (answer_delay == 0) begin
         next_commit = answer == ANSWER_COMMIT;
         next_refuse = answer == ANSWER_REFUSE;
-        answer_driven  = 1'b1;
-        answer_commit  = answer == ANSWER_COMMIT;
+        answer_driven = 1'b1;
+        answer_commit = answer == ANSWER_COMMIT;
         answer_pending = 1'b0;
       end else begin
         answer_delay--;

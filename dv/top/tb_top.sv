@@ -13,8 +13,8 @@
 
 module tb_top #(
     parameter int NUM_PORTS = 8,
-    parameter bit DRIFT_EN = `DND_TB_DRIFT_EN,
-    parameter bit REGEN_EN = `DND_TB_REGEN_EN
+    parameter bit DRIFT_EN  = `DND_TB_DRIFT_EN,
+    parameter bit REGEN_EN  = `DND_TB_REGEN_EN
 );
 
   import dnd_pkg::*;
