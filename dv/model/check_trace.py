@@ -30,7 +30,12 @@ REPLAY_RANK = {kind: rank for rank, kind in enumerate(REPLAY_ORDER)}
 TE_SPAN_PS = 16 * 10**12
 
 # request to response, in cycles; loop filter figures per request from m.LoopLatency
-GATE_LATENCY = {m.GATE_SAMPLE: 11, m.GATE_RESTART: 1, m.GATE_ADJUST: 14}
+# GATE_ADJUST walks one record per port after a six-cycle pipeline
+GATE_ADJUST_BASE = 6
+
+
+def gate_latency(ports):
+    return {m.GATE_SAMPLE: 11, m.GATE_RESTART: 1, m.GATE_ADJUST: GATE_ADJUST_BASE + ports}
 
 # Latest holdover estimates: the first after a freeze may wait for a block mean (140),
 # a solve (220) and the estimate itself (120), one after a tick for 12 cycles.
@@ -93,6 +98,7 @@ def parse(line, number, notes=None):
 class Checker:
     def __init__(self, max_report, drift_en=True, ports=8):
         self.servo = m.Servo(ports)
+        self.gate_latency = gate_latency(ports)
         self.hold = m.HoldoverMemory(drift_en)
         self.expected = []
         self.matches = 0
@@ -281,7 +287,7 @@ class Checker:
         else:
             op, clock = self.gate_request
             self.gate_request = None
-            self.check_latency("gate", op, clock, GATE_LATENCY)
+            self.check_latency("gate", op, clock, self.gate_latency)
             if op != m.GATE_SAMPLE:
                 return
         self.take("GRSP", fields)
