@@ -29,7 +29,7 @@ SLANG_LINT := slang --top dnd_top --error-limit=20
 # are off here. make lint still checks the RTL.
 VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j 2 \
   -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY --coverage-line --coverage-user
-COVERAGE_SUITES ?= $(UNIT_SUITES) $(TOP_SUITES)
+COVERAGE_SUITES ?= $(UNIT_SUITES)
 
 .PHONY: all lint test elab coverage model mutants mutants-table model-selftest synth formal clean
 
@@ -64,9 +64,13 @@ elab:
 # Runs every listed test under Verilator, then checks the merged RTL coverage and the cover
 # points. The report is written even when a test fails.
 coverage:
-	@rm -rf $(BUILD)/coverage/data; status=0; \
+	@rm -rf $(BUILD)/coverage/data; mkdir -p $(BUILD)/coverage; status=0; \
+	$(PYTHON) dv/scripts/run_tests.py $(TOP_SUITES) --list coverage_tests.txt \
+	  --verilator="$(VERILATOR_SIM)" --coverage $(BUILD)/coverage/data \
+	  --build $(BUILD)/coverage --jobs $(JOBS) > $(BUILD)/coverage/top.txt 2>&1 & top=$$!; \
 	$(PYTHON) dv/scripts/run_tests.py $(COVERAGE_SUITES) --verilator="$(VERILATOR_SIM)" \
 	  --coverage $(BUILD)/coverage/data --build $(BUILD)/coverage --jobs $(JOBS) || status=1; \
+	wait $$top || status=1; cat $(BUILD)/coverage/top.txt; \
 	$(PYTHON) dv/scripts/coverage.py $(BUILD)/coverage/data \
 	  --report $(BUILD)/coverage/report.txt || status=1; \
 	exit $$status

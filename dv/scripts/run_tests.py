@@ -36,14 +36,14 @@ def expand(token, seed, templates):
     return [token]
 
 
-def collect(suites, templates):
+def collect(suites, templates, list_name="tests.txt"):
     runs = []
     for suite in suites:
         suite_dir = ROOT / suite
-        tests = suite_dir / "tests.txt"
+        tests = suite_dir / list_name
         filelist = suite_dir / "tb.f"
         if not tests.exists() or not filelist.exists():
-            raise SystemExit(f"suite {suite}: tests.txt or tb.f missing")
+            raise SystemExit(f"suite {suite}: {list_name} or tb.f missing")
         top = "tb_" + suite_dir.name
         for number, line in enumerate(tests.read_text().splitlines(), 1):
             fields = line.split("#", 1)[0].split()
@@ -234,6 +234,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--known", default="doc/known_issues.txt")
+    parser.add_argument("--list", default="tests.txt", help="test list of each suite")
     args = parser.parse_args()
     if (args.sim is None) == (args.verilator is None):
         parser.error("give exactly one of --sim and --verilator")
@@ -241,7 +242,7 @@ def main():
         parser.error("--sim needs --random-init and --param")
 
     templates = {"random_init": args.random_init, "param": args.param}
-    runs = collect(args.suites, templates)
+    runs = collect(args.suites, templates, args.list)
     if not runs:
         raise SystemExit("no test runs found")
     known = read_known(ROOT / args.known)
