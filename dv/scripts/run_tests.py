@@ -270,7 +270,8 @@ def main():
             print(f"{state:6} {tag} {seconds:7.1f} s  {log.relative_to(ROOT)}", flush=True)
 
     print(f"known issues failing: {known_failed}")
-    print(f"{passed} passed, {failed} failed, {time.time() - start:.0f} s wall clock")
+    print(f"wall clock: {time.time() - start:.0f} s")
+    print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
