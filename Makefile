@@ -18,7 +18,8 @@ PARAMS_twoport := NUM_PORTS=2
 
 UNIT_SUITES := $(patsubst %/tests.txt,%,$(sort $(wildcard dv/unit/*/tests.txt)))
 TOP_SUITES := $(patsubst %/tests.txt,%,$(wildcard dv/top/tests.txt))
-SUITES ?= $(UNIT_SUITES) $(TOP_SUITES)
+# The top-level suite goes first, because its longest runs set the wall time
+SUITES ?= $(TOP_SUITES) $(UNIT_SUITES)
 
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module dnd_top
 SLANG_LINT := slang --top dnd_top --error-limit=20
