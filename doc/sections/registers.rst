@@ -280,6 +280,12 @@ The free-run word resets to F_nom and the clamp to its largest value (200 ppm). 
 update interval resets to 18,310 + 0x8C00·2^-16 = 18,310.546875 cycles, which is
 32,768 updates per second at 600 MHz. The gains reset to zero, so software must
 program them from the gain rule in the Loop filter section before enabling the servo.
+
+Software must keep the update interval within the specified rates of 1 to 65,536 updates
+per second, that is from 9,155 to 600,000,000 cycles at 600 MHz. UPD_INT takes any value
+and the tick generator follows it, but the units behind it are not designed for a shorter
+interval. The holdover memory needs ticks at least 1,024 cycles apart, and the merge
+queue is sized to drain within half the shortest interval.
 The holdover drift cap is in the units of the Holdover section, and its reset value
 leaves the slope uncapped. The BUILD value follows the DRIFT_EN, REGEN_EN and NUM_PORTS
 parameters, for example 0x0000_0203 for the default options with two ports.
