@@ -112,7 +112,8 @@ def unit_figures(unit_dir):
                 violators = path_slacks(reports / f"6_{corner}_{check}_violators.rpt")
                 if not worst:
                     raise ReportError(f"{reports}: no {check} path at {corner}")
-                figures[f"{corner}_{check}_wns"] = worst[0]
+                # One path per group (clk, asynchronous), so the worst is the least of them
+                figures[f"{corner}_{check}_wns"] = min(worst)
                 figures[f"{corner}_{check}_tns"] = sum(slack for slack in violators if slack < 0)
             except ReportError as error:
                 errors.append(str(error))
