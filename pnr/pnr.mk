@@ -1,7 +1,13 @@
 # Layout of the unit harnesses: synthesis, the stock flow, equivalence, reports
 
+# Units of the default build, then the units whose RTL or parameters differ in another
+# shipped build. DRIFT_EN changes the holdover memory and the build register, and
+# REGEN_EN the build register alone (noregen leaves the regenerator out). Every other
+# unit is the same in all three builds. Besides wiring, dnd_top holds only the reset
+# synchronizer.
 PNR_UNITS ?= time_counter tick_gen ingress_port merge_queue servo phase_detector \
-  outlier_gate loop_filter holdover source_select regenerator regs
+  outlier_gate loop_filter holdover source_select regenerator regs \
+  holdover_nodrift regs_nodrift regs_noregen reset_sync
 PNR_BUILD := $(BUILD)/pnr
 PNR_CONFIG := $(abspath pnr/config.mk)
 PNR_SDC := $(abspath pnr/dnd_unit.sdc)
@@ -12,7 +18,14 @@ pnr_work = $(abspath $(PNR_BUILD)/$(1))
 pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
 pnr_flow_args = DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(call pnr_work,$(1)) \
   PNR_TOP=$(call pnr_top,$(1)) PNR_NAME=$(1) PNR_SDC=$(PNR_SDC) \
-  SYNTH_NETLIST_FILES=$(call pnr_work,$(1))/synth/netlist.v NUM_CORES=$(NUM_CORES)
+  SYNTH_NETLIST_FILES=$(call pnr_work,$(1))/synth/netlist.v NUM_CORES=$(NUM_CORES) \
+  $(PNR_FLOW_VARS_$(1))
+
+# Flow settings of one unit
+# The reset synchronizer drives its output straight from a flop and an inverter, and
+# detailed routing left that path 0.5 ps short of hold at BC after a repair that met
+# it. Its hold repair keeps 20 ps in hand.
+PNR_FLOW_VARS_reset_sync = HOLD_SLACK_MARGIN=20
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 .SECONDARY:
