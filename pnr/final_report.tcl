@@ -1,5 +1,5 @@
 # Setup and hold paths at each corner
-# The report script takes the worst slack from the first path and sums the
+# The report script takes the least slack over the path groups and sums the
 # negative slacks of the violator list.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
