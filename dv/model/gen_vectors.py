@@ -13,22 +13,40 @@ import dnd_model as m  # noqa: E402
 NS = 1 << 16
 REPO = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 GATE_FILE = "dv/tests/cases/outlier_gate_vectors.txt"
+GATE_PORTS_FILE = "dv/tests/cases/outlier_gate_vectors_{ports}ports.txt"
 LOOP_FILE = "dv/tests/cases/loop_filter_vectors.txt"
 
 
 class GateWriter:
     """Drives the gate model and records every request with its expected result."""
 
-    def __init__(self, lines):
+    def __init__(self, lines, ports=8):
         self.lines = lines
-        self.gate = m.OutlierGate()
+        self.ports = ports
+        self.gate = m.OutlierGate(ports)
+        self.owner = {}
+        self.lines.append(f"P {ports}")
 
     def section(self, name):
         self.lines.append(f"T {name}")
         self.reset()
 
+    def port(self, number):
+        """Port of the build that stands in for port number of the eight-port sections."""
+        return number % self.ports
+
+    def fresh(self, number):
+        # A smaller build reuses ports within a section, so a reused port is restarted
+        # first and starts its record again as the eight-port section expects
+        port = self.port(number)
+        if self.owner.get(port, number) != number:
+            self.restart(port)
+        self.owner[port] = number
+        return port
+
     def reset(self):
         self.gate.reset()
+        self.owner = {}
         self.lines.append("X")
 
     def config(self, **kw):
@@ -69,17 +87,21 @@ def gate_directed(w):
 
     w.section("warmup")
     w.config(k=16, warmup=8, run_len=4, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
+    port = w.fresh(0)
     for i in range(12):
-        w.sample(0, base + (i % 3 - 1) * 7 * NS + i * 13)
+        w.sample(port, base + (i % 3 - 1) * 7 * NS + i * 13)
     w.config(warmup=0)
+    port = w.fresh(1)
     for i in range(4):
-        w.sample(1, -base + i * 5 * NS)
+        w.sample(port, -base + i * 5 * NS)
     w.config(warmup=1)
+    port = w.fresh(2)
     for i in range(4):
-        w.sample(2, base * 3 - i * 5 * NS)
+        w.sample(port, base * 3 - i * 5 * NS)
     w.config(warmup=255)
+    port = w.fresh(3)
     for i in range(300):
-        w.sample(3, base + (i % 7) * 3 * NS)
+        w.sample(port, base + (i % 7) * 3 * NS)
 
     w.section("reject")
     w.config(k=16, warmup=4, run_len=4, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
@@ -138,32 +160,37 @@ def gate_directed(w):
 
     w.section("restart")
     w.config(k=16, warmup=4, run_len=4, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
+    first = w.fresh(5)
     for i in range(6):
-        w.sample(5, base)
-    w.sample(5, base + 1_000 * NS)
-    w.restart(5)
+        w.sample(first, base)
+    w.sample(first, base + 1_000 * NS)
+    w.restart(first)
     for i in range(6):
-        w.sample(5, base + 7_000 * NS + i * NS)
-    w.restart(6)
-    w.sample(6, base)
-    w.restart(6)
-    w.restart(6)
-    w.sample(6, -base)
+        w.sample(first, base + 7_000 * NS + i * NS)
+    second = w.fresh(6)
+    w.restart(second)
+    w.sample(second, base)
+    w.restart(second)
+    w.restart(second)
+    w.sample(second, -base)
 
     w.section("adjust")
     w.config(k=16, warmup=4, run_len=3, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
-    for port in range(8):
+    for port in range(w.ports):
         for i in range(5):
             w.sample(port, port * 1_000_000 * NS + i)
-    w.sample(2, 2_000_000 * NS + 5_000 * NS)
+    port = w.port(2)
+    far = port * 1_000_000 * NS + 5_000 * NS
+    w.sample(port, far)
     for delta in (1_234 * NS + 7, -5 * NS, 7_999_999_999 * NS, -8_000_000_000 * NS, 0,
                   m.OFS_HALF - 1):
         w.adjust(delta)
-        w.sample(2, 2_000_000 * NS + 5_000 * NS - delta)
-    w.sample(2, 2_000_000 * NS + 5_000 * NS - m.OFS_HALF + 1)
-    w.restart(3)
+        w.sample(port, far - delta)
+    w.sample(port, far - m.OFS_HALF + 1)
+    port = w.port(3)
+    w.restart(port)
     w.adjust(100 * NS)
-    w.sample(3, 0)
+    w.sample(port, 0)
 
     w.section("wrap")
     w.config(k=16, warmup=4, run_len=3, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
@@ -211,8 +238,8 @@ def gate_directed(w):
 
 def gate_random(w, rng, count):
     w.section("random")
-    centres = [rng.randrange(-m.OFS_HALF, m.OFS_HALF) for _ in range(8)]
-    sigma = [rng.choice((1, 10, 100, 2_000)) * NS for _ in range(8)]
+    centres = [rng.randrange(-m.OFS_HALF, m.OFS_HALF) for _ in range(w.ports)]
+    sigma = [rng.choice((1, 10, 100, 2_000)) * NS for _ in range(w.ports)]
 
     def random_config():
         w.config(k=rng.choice((0, 4, 12, 16, 24, 40, 255, rng.randrange(256))),
@@ -227,7 +254,7 @@ def gate_random(w, rng, count):
     random_config()
     for _ in range(count):
         roll = rng.random()
-        port = rng.randrange(8)
+        port = rng.randrange(w.ports)
         if roll < 0.01:
             random_config()
         elif roll < 0.02:
@@ -493,20 +520,40 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--gate-count", type=int, default=4000)
     parser.add_argument("--loop-count", type=int, default=4000)
+    parser.add_argument("--ports", type=int, nargs="*", default=[2],
+                        help="port counts below eight to write gate vectors for")
     args = parser.parse_args()
+    for ports in args.ports:
+        if ports not in (2, 4):
+            parser.error("--ports takes 2 or 4")
     command = (f"python3 dv/model/gen_vectors.py --seed {args.seed} "
-               f"--gate-count {args.gate_count} --loop-count {args.loop_count}")
+               f"--gate-count {args.gate_count} --loop-count {args.loop_count} "
+               f"--ports {' '.join(str(ports) for ports in args.ports)}")
 
+    gate_legend = [
+        "P ports: port count of the build the vectors are made for",
+        "T name: section, X: reset, C k warmup run_len floor run_tol d_init",
+        "Q op port value accept live real_step: request and response (flags of samples only)",
+        "M port median: read-back after the request above",
+    ]
     rng = random.Random(args.seed)
     gate_lines = []
     writer = GateWriter(gate_lines)
     gate_directed(writer)
     gate_random(writer, rng, args.gate_count)
-    write(GATE_FILE, command, gate_lines, [
-        "T name: section, X: reset, C k warmup run_len floor run_tol d_init",
-        "Q op port value accept live real_step: request and response (flags of samples only)",
-        "M port median: read-back after the request above",
-    ])
+    write(GATE_FILE, command, gate_lines, gate_legend)
+    outputs = [(GATE_FILE, gate_lines)]
+
+    # Smaller builds draw from their own generator, so the eight-port and loop filter
+    # vectors stay the same whatever port counts are asked for
+    for ports in args.ports:
+        lines = []
+        writer = GateWriter(lines, ports)
+        gate_directed(writer)
+        gate_random(writer, random.Random(args.seed * 100 + ports), args.gate_count)
+        path = GATE_PORTS_FILE.format(ports=ports)
+        write(path, command, lines, gate_legend)
+        outputs.append((path, lines))
 
     loop_lines = []
     writer = LoopWriter(loop_lines)
@@ -517,7 +564,7 @@ def main():
         "Q op track u load freq integ clamp_hi clamp_lo: request and response",
     ])
 
-    for path, lines in ((GATE_FILE, gate_lines), (LOOP_FILE, loop_lines)):
+    for path, lines in outputs + [(LOOP_FILE, loop_lines)]:
         requests = sum(1 for line in lines if line.startswith("Q"))
         print(f"{path}: {requests} requests, {len(lines)} lines")
 

@@ -1,8 +1,10 @@
 // Outlier gate unit bench, replays the model's vector file
-module tb_outlier_gate;
+module tb_outlier_gate #(
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+);
   import dnd_pkg::*;
 
-  localparam string VectorFile = "dv/tests/cases/outlier_gate_vectors.txt";
+  localparam string VectorBase = "dv/tests/cases/outlier_gate_vectors";
   localparam int ResponseTimeout = 400;
   localparam int MedianSettle = 4;
   localparam int WatchdogCycles = 2_000_000;
@@ -11,7 +13,7 @@ module tb_outlier_gate;
   // Request to response, in cycles
   localparam int SampleLatency = 11;
   localparam int RestartLatency = 1;
-  localparam int AdjustLatency = 14;
+  localparam int AdjustLatency = NUM_PORTS + 6;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -19,9 +21,11 @@ module tb_outlier_gate;
   always #1 clk = ~clk;
 
   dnd_gate_if gate_if ();
-  dnd_csr_if csr_if ();
+  dnd_csr_if #(.NUM_PORTS(NUM_PORTS)) csr_if ();
 
-  dnd_outlier_gate dut (
+  dnd_outlier_gate #(
+      .NUM_PORTS(NUM_PORTS)
+  ) dut (
       .clk (clk),
       .rst (rst),
       .gate(gate_if.gate),
@@ -101,6 +105,8 @@ module tb_outlier_gate;
 
   initial begin
     int fd;
+    string vector_file;
+    int file_ports;
     string line;
     string kind;
     string name;
@@ -126,9 +132,13 @@ module tb_outlier_gate;
     csr_if.gate_cfg = '0;
     apply_reset();
 
-    fd = $fopen(VectorFile, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", VectorFile);
+    // The eight-port file keeps its plain name
+    vector_file = (NUM_PORTS == 8) ? {VectorBase, ".txt"} :
+        $sformatf("%s_%0dports.txt", VectorBase, NUM_PORTS);
+    fd = $fopen(vector_file, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", vector_file);
     active = 1'b0;
+    file_ports = 0;
 
     while ($fgets(
         line, fd
@@ -136,6 +146,18 @@ module tb_outlier_gate;
       line_number++;
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
       if ($sscanf(line, "%s", kind) != 1) $fatal(1, "line %0d: unparsed", line_number);
+
+      if (kind == "P") begin
+        if ($sscanf(line, "%s %d", kind, file_ports) != 2) begin
+          $fatal(1, "line %0d: unparsed", line_number);
+        end
+        if (file_ports != NUM_PORTS) begin
+          $fatal(1, "%s is made for %0d ports, the build has %0d", vector_file, file_ports,
+                 NUM_PORTS);
+        end
+        continue;
+      end
+      if (file_ports == 0) $fatal(1, "line %0d: no port count before the vectors", line_number);
 
       // Sections
       if (kind == "T") begin
@@ -175,6 +197,7 @@ module tb_outlier_gate;
           fields = $sscanf(line, "%s %d %d %d %d %d %d", kind, op, port, value, args[0], args[1],
                            args[2]);
           if (fields != 7) $fatal(1, "line %0d: unparsed", line_number);
+          if (port >= NUM_PORTS) $fatal(1, "line %0d: no port %0d in the build", line_number, port);
           request(op, port, value, accept, live, real_step);
           if (op == GATE_SAMPLE) begin
             if (accept !== 1'(args[0])) mismatch("accept", args[0], longint'(accept));
@@ -188,6 +211,7 @@ module tb_outlier_gate;
           if ($sscanf(line, "%s %d %d", kind, port, value) != 3) begin
             $fatal(1, "line %0d: unparsed", line_number);
           end
+          if (port >= NUM_PORTS) $fatal(1, "line %0d: no port %0d in the build", line_number, port);
           read_median(port, median);
           if (median !== value) mismatch($sformatf("median of port %0d", port), value, median);
           checks++;
