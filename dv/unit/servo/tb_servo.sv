@@ -1,5 +1,7 @@
 // Directed testbench of the servo with its phase detector and outlier gate
-module tb_servo;
+module tb_servo #(
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+);
   import dnd_pkg::*;
 
   localparam longint SEC_RAW = 64'd65_536_000_000_000;
@@ -27,10 +29,12 @@ module tb_servo;
   dnd_gate_if gate ();
   dnd_loop_if loop ();
   dnd_hold_if hold ();
-  dnd_sel_if sel ();
-  dnd_csr_if csr ();
+  dnd_sel_if #(.NUM_PORTS(NUM_PORTS)) sel ();
+  dnd_csr_if #(.NUM_PORTS(NUM_PORTS)) csr ();
 
-  dnd_servo u_servo (
+  dnd_servo #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_servo (
       .clk  (clk),
       .rst  (rst),
       .bus  (bus.user),
@@ -51,7 +55,9 @@ module tb_servo;
       .pd (pd.detector)
   );
 
-  dnd_outlier_gate u_outlier_gate (
+  dnd_outlier_gate #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_outlier_gate (
       .clk (clk),
       .rst (rst),
       .gate(gate.gate),
@@ -390,6 +396,12 @@ module tb_servo;
     if (hold.freeze) freeze_cycle <= cycles;
   end
 
+  // Port of the build for a test written for eight ports: the port itself when the build
+  // has it, else the fallback
+  function automatic int port_or(input int port, input int fallback);
+    return (port < NUM_PORTS) ? port : fallback;
+  endfunction
+
   // Master model: each port's master is ahead of our time by master_ahead[p]
   longint master_ahead[NUM_PORTS];
   longint master_sec = BASE_SEC;
@@ -664,15 +676,17 @@ module tb_servo;
 
     if (test == "epoch_drop" || test == "all") begin
       int pd_before;
+      int other;
       pd_before = pd_count;
+      other = port_or(2, 0);
       send_time(1, 1'b1);
       check(ev_epoch_drop == 1 && pd_count == pd_before && upd_count == 0,
             "old-epoch message dropped and counted");
-      sel.state[2] = PORT_DISABLED;
-      send_time(2);
+      sel.state[other] = PORT_DISABLED;
+      send_time(other);
       check(pd_count == pd_before && upd_count == 0, "message from a DISABLED port dropped");
-      sel.state[2] = PORT_STANDBY;
-      send_time(2);
+      sel.state[other] = PORT_STANDBY;
+      send_time(other);
       check(upd_count == 1 && last_upd_live, "selector told about a live sample");
     end
 
@@ -712,13 +726,15 @@ module tb_servo;
     // floor(|m_B| / 2^16) exceeds step_thr (1000 ns), so one raw unit below 1001 ns does not
     // step and exactly -1001 ns does
     if (test == "step_edge") begin
-      master_ahead[2] = -(64'sd1001 * NS_RAW) + 1;
+      int near;
+      near = port_or(2, 0);
+      master_ahead[near] = -(64'sd1001 * NS_RAW) + 1;
       master_ahead[1] = -(64'sd1001 * NS_RAW);
-      repeat (2) send_time(2);
+      repeat (2) send_time(near);
       repeat (2) send_time(1);
-      propose(2);
-      check(commit_count == 1 && csr.mode == MODE_ACQUIRE && csr.src_port == 2,
-            "first selection of port 2");
+      propose(near);
+      check(commit_count == 1 && csr.mode == MODE_ACQUIRE && csr.src_port == near,
+            "first selection of the near port");
       check(steps_taken == 0 && ev_step == 0, "|m_B| of 1000 ns and a fraction does not step");
       @(posedge clk);
       csr.loop_cfg.servo_enable <= 1'b0;
@@ -738,9 +754,11 @@ module tb_servo;
     end
 
     if (test == "holdover") begin
+      int standby;
+      standby = port_or(2, 1);
       acquire_and_lock();
-      master_ahead[2] = 700 * NS_RAW;
-      repeat (2) send_time(2);
+      master_ahead[standby] = 700 * NS_RAW;
+      repeat (2) send_time(standby);
       fail_source();
       repeat (50) @(posedge clk);
       check(csr.mode == MODE_HOLDOVER && !csr.src_valid && freeze_count == 1 && ev_holdover == 1,
@@ -752,34 +770,36 @@ module tb_servo;
       hold.est_valid <= 1'b0;
       repeat (60) @(posedge clk);
       check(loop_ops[$] == LOOP_LOAD && loop_values[$] == 123456789, "estimate loaded in HOLDOVER");
-      propose(2);
-      pbo_add(wrap(expected_e(2) - expected_pbo16()));
+      propose(standby);
+      pbo_add(wrap(expected_e(standby) - expected_pbo16()));
       check(csr.mode == MODE_ACQUIRE && clear_count == 1, "HOLDOVER to ACQUIRE clears the memory");
-      check(u_servo.pbo16 == 50'(expected_e(2)), "PBO16 equals m_B");
+      check(u_servo.pbo16 == 50'(expected_e(standby)), "PBO16 equals m_B");
       check(
           longint'(csr.pbo.sec) == expected_pbo_sec &&
             longint'(csr.pbo.ns) * NS_RAW + longint'(csr.pbo.frac) == expected_pbo_sub,
           "full PBO after leaving HOLDOVER");
-      send_time(2);
+      send_time(standby);
       check(loop_values[$] == 0, "u continuous after holdover");
     end
 
     if (test == "switchover") begin
+      int standby;
+      standby = port_or(3, 1);
       acquire_and_lock();
-      master_ahead[3] = 1300 * NS_RAW;
-      repeat (2) send_time(3);
+      master_ahead[standby] = 1300 * NS_RAW;
+      repeat (2) send_time(standby);
       fail_source();
       sel.prop_valid <= 1'b1;
-      sel.prop_port  <= 3'd3;
+      sel.prop_port  <= PORT_W'(standby);
       repeat (200) @(posedge clk);
-      pbo_add(wrap(expected_e(3) - expected_e(0)));
-      check(commit_count == 2 && csr.src_port == 3 && csr.mode == MODE_TRACK,
+      pbo_add(wrap(expected_e(standby) - expected_e(0)));
+      check(commit_count == 2 && csr.src_port == standby && csr.mode == MODE_TRACK,
             "failover commits the standby, mode kept");
       check(
           longint'(csr.pbo.sec) == expected_pbo_sec &&
             longint'(csr.pbo.ns) * NS_RAW + longint'(csr.pbo.frac) == expected_pbo_sub,
           "PBO += m_B - m_A");
-      repeat (3) send_time(3);
+      repeat (3) send_time(standby);
       check(longint'(csr.pbo.ns) * NS_RAW + longint'(csr.pbo.frac) == expected_pbo_sub,
             "build-out applied once");
       check(loop_values[$] == 300 * NS_RAW, "u continuous across the switchover");
@@ -791,20 +811,22 @@ module tb_servo;
       expected_pbo_sec = 0;
       expected_pbo_sub = 0;
       check(csr.pbo == '0, "PBO cleared by command");
-      send_time(3);
-      check(pd_u == expected_e(3), "u = e after the clear");
+      send_time(standby);
+      check(pd_u == expected_e(standby), "u = e after the clear");
     end
 
     if (test == "fail_pending") begin
+      int standby;
+      standby = port_or(3, 1);
       acquire_and_lock();
-      master_ahead[3] = 1300 * NS_RAW;
-      repeat (2) send_time(3);
+      master_ahead[standby] = 1300 * NS_RAW;
+      repeat (2) send_time(standby);
       repeat (20) @(posedge clk);
-      fail_with_waiting(0, 3);
+      fail_with_waiting(0, standby);
       check(csr.mode == MODE_TRACK, "failover keeps the mode");
-      repeat (2) send_time(3);
+      repeat (2) send_time(standby);
       repeat (20) @(posedge clk);
-      fail_with_waiting(3, -1);
+      fail_with_waiting(standby, -1);
     end
 
     if (test == "sw_step") begin
@@ -884,26 +906,31 @@ module tb_servo;
     end
 
     if (test == "restart") begin
-      master_ahead[4] = 100 * NS_RAW;
+      int low;
+      int high;
+      low = port_or(4, 0);
+      high = port_or(5, 1);
+      master_ahead[low] = 100 * NS_RAW;
       @(posedge clk);
       queue.valid <= 1'b1;
-      queue.data.port <= 3'd4;
+      queue.data.port <= PORT_W'(low);
       queue.data.msg.payload <= '0;
-      queue.data.msg.stamp <= arrival(4);
+      queue.data.msg.stamp <= arrival(low);
       queue.data.msg.epoch <= bus.epoch;
       do @(posedge clk); while (!queue.ready);
       queue.valid <= 1'b0;
       repeat (3) @(posedge clk);
-      sel.window_clear <= 8'b0011_0000;
+      sel.window_clear <= NUM_PORTS'((1 << low) | (1 << high));
       @(posedge clk);
-      sel.window_clear <= 8'b0010_0000;
+      sel.window_clear <= NUM_PORTS'(1 << high);
       @(posedge clk);
       sel.window_clear <= '0;
       repeat (150) @(posedge clk);
       check(gate_ops.size() >= 3 && gate_ops[$] == GATE_RESTART && gate_ops[$-1] == GATE_RESTART,
             "queued restarts issued after the message");
       check(
-          (gate_ports[$] == 5 && gate_ports[$-1] == 4) || (gate_ports[$] == 5 && gate_ports[$-2] == 4),
+          (gate_ports[$] == high && gate_ports[$-1] == low) ||
+              (gate_ports[$] == high && gate_ports[$-2] == low),
           "restart for each cleared port");
     end
 
@@ -1018,6 +1045,8 @@ module tb_servo;
     end
 
     if (test == "quality") begin
+      int other;
+      other = port_or(2, 1);
       check(csr.own_quality == expected_quality(MODE_FREE_RUN, 0, 0), "quality after reset");
       master_ahead[0] = 300 * NS_RAW;
       repeat (3) send_time(0);
@@ -1034,8 +1063,8 @@ module tb_servo;
       send_time(0);
       check(csr.own_quality == 4'd6, "TRACK adds one");
       msg_quality = 4'd0;
-      master_ahead[2] = 700 * NS_RAW;
-      send_time(2);
+      master_ahead[other] = 700 * NS_RAW;
+      send_time(other);
       check(csr.own_quality == 4'd6, "other ports do not set the quality");
       fail_source();
       repeat (50) @(posedge clk);
@@ -1046,7 +1075,7 @@ module tb_servo;
         check(csr.own_quality == expected_quality(MODE_HOLDOVER, 5, fill), $sformatf(
               "HOLDOVER quality with %0d blocks", fill));
       end
-      send_time(2);
+      send_time(other);
       check(csr.own_quality == expected_quality(MODE_HOLDOVER, 5, 32),
             "HOLDOVER keeps the last source quality");
     end
@@ -1169,7 +1198,7 @@ module tb_servo;
       $display("TEST FAILED: %0d checks, %0d failures", checks, failures);
       $fatal(1, "test %s failed", test);
     end
-    $display("TEST PASSED: %s, %0d checks", test, checks);
+    $display("TEST PASSED: %s at %0d ports, %0d checks", test, NUM_PORTS, checks);
     $finish;
   end
 
