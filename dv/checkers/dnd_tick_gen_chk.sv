@@ -6,6 +6,9 @@ module dnd_tick_gen_chk
     input logic rst,
     input logic bus_valid,
     input logic bus_step_valid,
+    input logic seeding,
+    input logic boundary,
+    input logic held_wrap,
     input logic pps,
     input logic tick,
     input logic grid,
@@ -37,12 +40,20 @@ module dnd_tick_gen_chk
       pps
   )) [* RESEED_CYCLES]);
 
+  // The re-seed keeps the period and rate it read at the step, which holds because only
+  // a boundary that the step skips can pass before the re-seed loads
+  a_no_boundary_in_reseed :
+  assert property (@(posedge clk) disable iff (rst || past_rst) seeding |-> !boundary);
+
   // Cover points
   c_pps :
   cover property (@(posedge clk) disable iff (rst) pps);
 
   c_update_tick :
   cover property (@(posedge clk) disable iff (rst) upd_tick);
+
+  c_skipped_boundary_in_reseed :
+  cover property (@(posedge clk) disable iff (rst) seeding && held_wrap);
 
   c_step_seen :
   cover property (@(posedge clk) disable iff (rst) bus_step_valid);
