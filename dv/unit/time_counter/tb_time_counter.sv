@@ -19,6 +19,7 @@ module tb_time_counter;
   localparam int PERIOD_MIN = 8;
   localparam int RATE_MAX = 16;
   localparam int PREDICT_AFTER = 6;
+  localparam int RESEED_CYCLES = 34;
 
   // Cycles from queueing a step on the falling edge to the bus cycle that shows it, less one
   localparam int IDLE_LEAD = 8;
@@ -75,6 +76,8 @@ module tb_time_counter;
   int word_on_sec_carry = 0;
   int ns_double_wrap = 0;
   int step_on_boundary = 0;
+  int boundary_in_reseed = 0;
+  int change_in_reseed = 0;
   int first_cycle_words = 0;
   int first_cycle_steps = 0;
   int first_cycle_locks = 0;
@@ -929,6 +932,57 @@ module tb_time_counter;
     wait_idle();
   endtask
 
+  // Steps landing just ahead of a second boundary, with the tick configuration changed
+  // in a later cycle, before or after the boundary passes. Each run lasts until after the
+  // first grid point of the next second at the faster rate.
+  task automatic test_reseed_config();
+    int before_ns[14] = '{0, 1, 4, 30, 60, 100, 131, 200, 240, 255, 256, 260, 300, 700};
+    int change_at[9] = '{1, 2, 5, 20, 33, 34, 40, 70, 200};
+    logic [FREQ_W-1:0] words[2] = '{FREQ_NOM, '1};
+    logic [SEC_W-1:0] step_sec;
+    int second = 200;
+    int crossed_at;
+    int run_cycles;
+    word_offer_pct = 100;
+    step_offer_pct = 100;
+    foreach (words[w]) begin
+      word_queue.push_back(words[w]);
+      wait_idle();
+      foreach (before_ns[d]) begin
+        foreach (change_at[c]) begin
+          csr.tick_cfg.pps_width = 24'd3;
+          csr.tick_cfg.tick_period = 30'd700;
+          csr.tick_cfg.regen_rate_log2 = 5'd16;
+          push_step_to(
+              swide_t'(second) * swide_t'(SEC_UNIT) - swide_t'(before_ns[d]) * swide_t'(NS_UNIT),
+              IDLE_LEAD);
+          second += 2;
+          @(negedge clk);
+          while (!bus.step_valid) @(negedge clk);
+          step_sec   = bus.now.sec;
+          run_cycles = int'((wide_t'(before_ns[d] + 16_000) * NS_UNIT) / wide_t'(words[w]));
+
+          // Count the cycles to the next boundary while changing the configuration
+          crossed_at = 0;
+          for (int j = 1; j <= run_cycles; j++) begin
+            @(negedge clk);
+            if (crossed_at == 0 && bus.now.sec != step_sec) crossed_at = j;
+            if (j == change_at[c]) begin
+              csr.tick_cfg.pps_width = 24'd6;
+              csr.tick_cfg.tick_period = 30'd300;
+              csr.tick_cfg.regen_rate_log2 = 5'd15;
+            end
+          end
+          if (crossed_at > 0 && crossed_at < RESEED_CYCLES) begin
+            boundary_in_reseed++;
+            if (change_at[c] < crossed_at) change_in_reseed++;
+          end
+          wait_idle();
+        end
+      end
+    end
+  endtask
+
   // Resets in mid-traffic, each followed by requests in the first cycle after reset
   task automatic test_reset();
     random_words = 1'b1;
@@ -983,6 +1037,7 @@ module tb_time_counter;
       "row7": test_row7();
       "events": test_events(cycles);
       "reset": test_reset();
+      "reseed_config": test_reseed_config();
       default: fail($sformatf("unknown test %s", name));
     endcase
 
@@ -1003,6 +1058,9 @@ module tb_time_counter;
       check(pps_events >= 5 && grid_events >= 5 && step_on_boundary > 0 && skipped_boundaries > 0,
             "row 7 events not reached");
       "events": check(pps_events > 0 && tick_events > 0 && grid_events > 0, "no events reached");
+      "reseed_config":
+      check(change_in_reseed > 0 && grid_events > pps_events,
+            "no change before a boundary inside a re-seed, or no grid point checked");
       "reset":
       check(first_cycle_words > 0 && first_cycle_steps > 0 && first_cycle_locks > 0,
             "no request in the first cycle after reset");
@@ -1017,6 +1075,8 @@ module tb_time_counter;
     $display("words on a rollover %0d (seconds carry %0d), steps with the 2e9 wrap %0d",
              word_on_rollover, word_on_sec_carry, ns_double_wrap);
     $display("steps landing on a second %0d", step_on_boundary);
+    $display("boundaries inside a re-seed %0d, with a configuration change before them %0d",
+             boundary_in_reseed, change_in_reseed);
     $write("lock requests by cycles since the last accept:");
     foreach (lock_gap_seen[i]) $write(" %0d", lock_gap_seen[i]);
     $display("");
