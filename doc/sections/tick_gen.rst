@@ -92,6 +92,14 @@ step shown in bus cycle c, and the period and rate then hold for the rest of tha
 effect at the next PPS event or step. The minimum tick period of 8 ns keeps two ticks of
 one second from falling on neighbouring bus cycles, which the compare pipeline relies on.
 
+A boundary that a step skips is not a PPS event and reads nothing, even when it passes
+during the re-seed. The tick and grid of the second that the re-seed aims at therefore
+use the period and rate read at the step. For example, if tick_period changes from 700
+to 300 two cycles after a step to 4.999,999,900 s, the ticks of second 5 fall at 700 ns,
+1,400 ns and so on, and the period of 300 ns starts with the PPS of 6 s. A boundary that
+the step does not skip lies more than 256 ns after T(s), which at F below 4 ns is after
+bus cycle s+64 and so after the re-seed has loaded.
+
 Update-interval tick
 ~~~~~~~~~~~~~~~~~~~~
 
