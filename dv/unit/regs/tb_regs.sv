@@ -1,6 +1,8 @@
 // Register block testbench with its own register model
 module tb_regs #(
-    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
+    parameter bit DRIFT_EN  = 1'b1,
+    parameter bit REGEN_EN  = 1'b1
 );
   import dnd_pkg::*;
 
@@ -8,6 +10,9 @@ module tb_regs #(
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
+
+  // BUILD from the build options
+  localparam logic [31:0] BUILD_VALUE = 32'(NUM_PORTS) << 8 | 32'(REGEN_EN) << 1 | 32'(DRIFT_EN);
 
   // Register model kinds
   typedef enum int {
@@ -135,7 +140,7 @@ module tb_regs #(
     end
     case (addr)
       A_ID: return '{K_CONST, 32'h0, 32'h444E_4401};
-      A_BUILD: return '{K_CONST, 32'h0, 32'h0000_0003 | 32'(NUM_PORTS) << 8};
+      A_BUILD: return '{K_CONST, 32'h0, BUILD_VALUE};
       A_COMMAND: return '{K_WO, 32'h3, 32'h0};
       A_CTRL: return '{K_RW, 32'h3, 32'h0};
       A_STATUS: return '{K_STATUS, 32'h0, 32'h0};
@@ -309,7 +314,9 @@ module tb_regs #(
 
   // Devices under test
   dnd_regs #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .DRIFT_EN (DRIFT_EN),
+      .REGEN_EN (REGEN_EN)
   ) u_dut (
       .clk          (clk),
       .rst          (rst),
@@ -340,6 +347,8 @@ module tb_regs #(
 
   dnd_regs #(
       .NUM_PORTS(NUM_PORTS),
+      .DRIFT_EN (DRIFT_EN),
+      .REGEN_EN (REGEN_EN),
       .COUNTER_W(NARROW_W)
   ) u_dut_narrow (
       .clk          (clk),
@@ -1478,7 +1487,7 @@ module tb_regs #(
     check_cfg();
     write_ok(A_REGEN_CTRL, 32'hFFFF_FFFF);
     read_expect(A_REGEN_CTRL, 32'h0F7F_FF00 | PORT_BITS, OKAY, "TX_ENABLE of absent ports");
-    read_expect(A_BUILD, 32'h0000_0003 | 32'(NUM_PORTS) << 8, OKAY, "BUILD port count");
+    read_expect(A_BUILD, BUILD_VALUE, OKAY, "BUILD port count");
   endtask
 
   // Run
