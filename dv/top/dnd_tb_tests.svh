@@ -797,6 +797,212 @@ task automatic test_soft_step();
   finish_test();
 endtask
 
+// Software steps whose STEP_NS words carry bits 31:30
+
+typedef logic signed [127:0] wide_t;
+localparam wide_t SECOND_UNITS = wide_t'(1_000_000_000) <<< 40;
+localparam wide_t TIME_SPAN_UNITS = SECOND_UNITS <<< 48;
+localparam logic [41:0] FREE_RESET_WORD = {10'h1AA, 32'hAAAA_AAAB};
+
+// A step in 2^-40 ns, with the nanoseconds taken from bits 29:0 of the register word
+function automatic wide_t step_units(longint sec, logic [31:0] ns_word, logic [39:0] frac);
+  return wide_t'(sec) * SECOND_UNITS + (wide_t'(ns_word[29:0]) <<< 40) + wide_t'(frac);
+endfunction
+
+// Write the five STEP words, watch the bus for the step and wait for STEP_BUSY to fall
+task automatic software_step_words(input longint sec, input logic [31:0] ns_word,
+                                   input logic [39:0] frac, input string what);
+  logic [31:0] stored = {2'b00, ns_word[29:0]};
+  logic [31:0] data;
+  int bus_steps = 0;
+  int waited = 0;
+  longint bus_sec = 0;
+  logic [31:0] bus_ns = '0;
+  logic [39:0] bus_frac = '0;
+  reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  reg_write(REG_STEP_FRAC_LO, frac[31:0]);
+  reg_write(REG_STEP_FRAC_HI, 32'(frac[39:32]));
+  reg_write(REG_STEP_NS, ns_word);
+  expect_reg(REG_STEP_NS, stored, '1, $sformatf("%s: STEP_NS after writing 0x%08x", what, ns_word));
+  reg_write(REG_STEP_SEC_LO, sec[31:0]);
+
+  fork
+    reg_write(REG_STEP_SEC_HI, 32'(sec[47:32]));
+    for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+      @(negedge clk);
+      if (dut.time_bus.step_valid) begin
+        bus_steps++;
+        bus_sec  = longint'($signed(dut.time_bus.step.sec));
+        bus_ns   = 32'(dut.time_bus.step.ns);
+        bus_frac = 40'(dut.time_bus.step.frac);
+      end
+    end
+  join
+  check(bus_steps == 1, $sformatf("%s: %0d steps on the bus, 1 expected", what, bus_steps));
+  check(bus_sec == sec && bus_ns == stored && bus_frac == frac, $sformatf(
+        "%s: bus step %0d s %0d ns frac 0x%010x, expected %0d s %0d ns frac 0x%010x",
+        what,
+        bus_sec,
+        bus_ns,
+        bus_frac,
+        sec,
+        stored,
+        frac
+        ));
+
+  do begin
+    reg_read(REG_STATUS, data);
+    waited++;
+  end while (data[24] && waited < 1000);
+  check(!data[24], $sformatf("%s: STEP_BUSY never fell", what));
+  expect_reg(REG_IRQ_STATUS, 32'h0000_0402, 32'h0000_0402, {what, ": STEP and SW_STEP_DONE"});
+  expect_reg(REG_STEP_NS, stored, '1, {what, ": STEP_NS after the step"});
+endtask
+
+// Time outputs against the free-running time, which starts at 0 in cycle first_cycle and
+// advances by the reset free-run word every cycle
+task automatic check_free_time(input longint first_cycle, input wide_t steps, input string what);
+  wide_t total;
+  wide_t offset;
+  longint unsigned want_sec;
+  logic [31:0] want_ns;
+  logic [15:0] want_frac;
+  logic [15:0] want_cycle;
+  bit same;
+  @(negedge clk);
+  total = wide_t'(cycle - first_cycle) * wide_t'(FREE_RESET_WORD) + steps;
+  total = total % TIME_SPAN_UNITS;
+  if (total < 0) total += TIME_SPAN_UNITS;
+  offset = total % SECOND_UNITS;
+  want_sec = longint'(total / SECOND_UNITS);
+  want_ns = 32'(offset >>> 40);
+  want_frac = offset[39:24];
+  want_cycle = 16'(cycle - first_cycle);
+  same = time_valid && time_sec == want_sec && time_ns == want_ns && time_frac == want_frac &&
+      time_cycle == want_cycle;
+  check(same, $sformatf(
+        "%s: time %0d s %0d ns frac 0x%04x cycle %0d, expected %0d s %0d ns frac 0x%04x cycle %0d",
+        what,
+        time_sec,
+        time_ns,
+        time_frac,
+        time_cycle,
+        want_sec,
+        want_ns,
+        want_frac,
+        want_cycle
+        ));
+endtask
+
+// The full PBO in 2^-16 ns
+task automatic check_pbo(input wide_t expected, input string what);
+  logic [31:0] frac;
+  logic [31:0] ns;
+  logic [31:0] sec_low;
+  logic [31:0] sec_high;
+  logic signed [48:0] seconds;
+  wide_t seen;
+  reg_read(REG_PBO_FRAC, frac);
+  reg_read(REG_PBO_NS, ns);
+  reg_read(REG_PBO_SEC_LO, sec_low);
+  reg_read(REG_PBO_SEC_HI, sec_high);
+  seconds = {sec_high[16:0], sec_low};
+  seen = wide_t'(seconds) * (SECOND_UNITS >>> 24) + (wide_t'(ns[29:0]) <<< 16);
+  seen += wide_t'(frac[15:0]);
+  check(seen == expected && ns[31:30] == 2'b00 && frac[31:16] == 16'd0, $sformatf(
+        "%s: PBO %0d s %0d ns frac 0x%04x, expected %0d in 2^-16 ns",
+        what,
+        seconds,
+        ns,
+        frac,
+        expected
+        ));
+endtask
+
+// Steps in FREE_RUN are checked against the exact free-running time and PBO, then one
+// step while tracking against the time error, the PBO and the lock
+task automatic test_step_ns_upper();
+  localparam int CASES = 5;
+  localparam longint SECONDS[CASES] = '{0, 0, 2, -3, -1};
+  localparam logic [31:0] NS_WORDS[CASES] = '{
+      32'hC75B_CD15,
+      32'h7B9A_C9FF,
+      32'h9DCD_6500,
+      32'hFB9A_C9FF,
+      32'hC000_0000
+  };
+  localparam logic [39:0] FRACTIONS[CASES] = '{
+      40'h00_0000_0000,
+      40'hFF_FFFF_FFFF,
+      40'h80_0000_0000,
+      40'h12_3456_789A,
+      40'h00_0000_0000
+  };
+  localparam longint TRACK_SECONDS = -2;
+  localparam logic [31:0] TRACK_NS_WORD = 32'hFB9A_C618;
+  bit locked;
+  longint first_cycle;
+  wide_t steps = 0;
+  wide_t pbo = 0;
+  wide_t track_step;
+  real step_ps;
+  real before_ps;
+  real after_ps;
+  real moved_ps;
+  cycle_limit = 40_000_000;
+  apply_reset(8);
+
+  while (!time_valid) @(negedge clk);
+  first_cycle = cycle;
+  check(time_sec == 0 && time_ns == 0 && time_frac == 0 && time_cycle == 0, $sformatf(
+        "step_ns_upper: first valid time %0d s %0d ns frac 0x%04x cycle %0d",
+        time_sec,
+        time_ns,
+        time_frac,
+        time_cycle
+        ));
+  check_free_time(first_cycle, 0, "step_ns_upper: before the steps");
+
+  // FREE_RUN with the servo disabled
+  foreach (SECONDS[i]) begin
+    string what = $sformatf("step_ns_upper: STEP_NS 0x%08x", NS_WORDS[i]);
+    wide_t step = step_units(SECONDS[i], NS_WORDS[i], FRACTIONS[i]);
+    software_step_words(SECONDS[i], NS_WORDS[i], FRACTIONS[i], what);
+    steps += step;
+
+    // PBO holds 16 fraction bits, so the step enters it with its fraction cut to bits 39:24
+    pbo -= step >>> 24;
+    check_free_time(first_cycle, steps, what);
+    check_pbo(pbo, what);
+  end
+
+  // Tracking: a step of -1.000001 s
+  start_master(0, START_SEC, START_NS, 40.0, 0.0, 1);
+  u_trace.reference = 0;
+  program_common();
+  program_port(0, 0);
+  reg_write(REG_CTRL, 1);
+  lock_on(0, locked);
+  if (!locked) give_up("step_ns_upper: no lock on port 0");
+  wait_ticks(SETTLE_UPDATES / 2);
+  check_pbo(0, "step_ns_upper: tracking");
+  mean_te(32, before_ps);
+  software_step_words(TRACK_SECONDS, TRACK_NS_WORD, 0, "step_ns_upper: tracking step");
+  wait_ticks(4);
+  mean_te(32, after_ps);
+
+  track_step = step_units(TRACK_SECONDS, TRACK_NS_WORD, 0);
+  step_ps = real'(track_step >>> 40) * 1000.0;
+  moved_ps = after_ps - before_ps - step_ps;
+  $display("step_ns_upper: output moved by %.3f ns more than the step", moved_ps / 1000.0);
+  check(moved_ps <= 4000.0 && moved_ps >= -4000.0, $sformatf(
+        "step_ns_upper: output moved by %.3f ns more than the step", moved_ps / 1000.0));
+  check(dut.csr.mode == MODE_TRACK, "step_ns_upper: lock lost");
+  check_pbo(-(track_step >>> 24), "step_ns_upper: after the tracking step");
+  check_te_span(256, TRACK_LIMIT_PS, "after the tracking step", step_ps);
+  finish_test();
+endtask
+
 // First acquisition of a master at 1.9e9 s that leads our time by 5.65 s modulo 16 s.
 // With +full_seconds the run goes on until the seconds check has stepped our seconds.
 task automatic test_first_acquire();
@@ -1435,6 +1641,7 @@ initial begin
     "holdover": test_holdover();
     "step_burst": test_step_burst();
     "soft_step": test_soft_step();
+    "step_ns_upper": test_step_ns_upper();
     "first_acquire": test_first_acquire();
     "holdover_acquire": test_holdover_acquire();
     "revert": test_revert();
