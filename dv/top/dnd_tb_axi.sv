@@ -50,12 +50,13 @@ module dnd_tb_axi #(
 
   // Both tasks start driving in the cycle after the posedge the caller last waited on
   task automatic write(input int address, input logic [31:0] data, output logic [1:0] resp,
-                       input logic [3:0] strobes = 4'hF);
+                       input logic [3:0] strobes = 4'hF, input logic [2:0] prot = 3'b000);
     bit address_done = 1'b0;
     bit data_done = 1'b0;
     int waited = 0;
     awvalid <= 1'b1;
     awaddr  <= ADDR_W'(address);
+    awprot  <= prot;
     wvalid  <= 1'b1;
     wdata   <= data;
     wstrb   <= strobes;
@@ -79,10 +80,12 @@ module dnd_tb_axi #(
     writes++;
   endtask
 
-  task automatic read(input int address, output logic [31:0] data, output logic [1:0] resp);
+  task automatic read(input int address, output logic [31:0] data, output logic [1:0] resp,
+                      input logic [2:0] prot = 3'b000);
     int waited = 0;
     arvalid <= 1'b1;
     araddr  <= ADDR_W'(address);
+    arprot  <= prot;
     do begin
       @(posedge clk);
       if (++waited > RESPONSE_LIMIT) $fatal(1, "AXI read of 0x%03x not accepted", address);
@@ -102,6 +105,7 @@ module dnd_tb_axi #(
   task automatic present_write(input int address, input logic [31:0] data);
     awvalid <= 1'b1;
     awaddr  <= ADDR_W'(address);
+    awprot  <= 3'b000;
     wvalid  <= 1'b1;
     wdata   <= data;
     wstrb   <= 4'hF;
@@ -110,6 +114,7 @@ module dnd_tb_axi #(
   task automatic present_read(input int address);
     arvalid <= 1'b1;
     araddr  <= ADDR_W'(address);
+    arprot  <= 3'b000;
   endtask
 
   // Edges counted from the call to each address handshake, and the two responses

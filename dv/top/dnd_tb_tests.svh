@@ -809,16 +809,43 @@ function automatic wide_t step_units(longint sec, logic [31:0] ns_word, logic [3
   return wide_t'(sec) * SECOND_UNITS + (wide_t'(ns_word[29:0]) <<< 40) + wide_t'(frac);
 endfunction
 
+// Steps shown on the bus within a window, and the last one's amount
+task automatic watch_bus_steps(input int cycles, output int count, output longint sec,
+                               output logic [31:0] ns, output logic [39:0] frac);
+  count = 0;
+  sec = 0;
+  ns = '0;
+  frac = '0;
+  repeat (cycles) begin
+    @(negedge clk);
+    if (dut.time_bus.step_valid) begin
+      count++;
+      sec  = longint'($signed(dut.time_bus.step.sec));
+      ns   = 32'(dut.time_bus.step.ns);
+      frac = 40'(dut.time_bus.step.frac);
+    end
+  end
+endtask
+
+task automatic wait_step_done(input string what);
+  logic [31:0] data;
+  int waited = 0;
+  do begin
+    reg_read(REG_STATUS, data);
+    waited++;
+  end while (data[24] && waited < 1000);
+  check(!data[24], $sformatf("%s: STEP_BUSY never fell", what));
+  expect_reg(REG_IRQ_STATUS, 32'h0000_0402, 32'h0000_0402, {what, ": STEP and SW_STEP_DONE"});
+endtask
+
 // Write the five STEP words, watch the bus for the step and wait for STEP_BUSY to fall
 task automatic software_step_words(input longint sec, input logic [31:0] ns_word,
                                    input logic [39:0] frac, input string what);
   logic [31:0] stored = {2'b00, ns_word[29:0]};
-  logic [31:0] data;
-  int bus_steps = 0;
-  int waited = 0;
-  longint bus_sec = 0;
-  logic [31:0] bus_ns = '0;
-  logic [39:0] bus_frac = '0;
+  int bus_steps;
+  longint bus_sec;
+  logic [31:0] bus_ns;
+  logic [39:0] bus_frac;
   reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   reg_write(REG_STEP_FRAC_LO, frac[31:0]);
   reg_write(REG_STEP_FRAC_HI, 32'(frac[39:32]));
@@ -828,15 +855,7 @@ task automatic software_step_words(input longint sec, input logic [31:0] ns_word
 
   fork
     reg_write(REG_STEP_SEC_HI, 32'(sec[47:32]));
-    for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
-      @(negedge clk);
-      if (dut.time_bus.step_valid) begin
-        bus_steps++;
-        bus_sec  = longint'($signed(dut.time_bus.step.sec));
-        bus_ns   = 32'(dut.time_bus.step.ns);
-        bus_frac = 40'(dut.time_bus.step.frac);
-      end
-    end
+    watch_bus_steps(2000, bus_steps, bus_sec, bus_ns, bus_frac);
   join
   check(bus_steps == 1, $sformatf("%s: %0d steps on the bus, 1 expected", what, bus_steps));
   check(bus_sec == sec && bus_ns == stored && bus_frac == frac, $sformatf(
@@ -850,12 +869,7 @@ task automatic software_step_words(input longint sec, input logic [31:0] ns_word
         frac
         ));
 
-  do begin
-    reg_read(REG_STATUS, data);
-    waited++;
-  end while (data[24] && waited < 1000);
-  check(!data[24], $sformatf("%s: STEP_BUSY never fell", what));
-  expect_reg(REG_IRQ_STATUS, 32'h0000_0402, 32'h0000_0402, {what, ": STEP and SW_STEP_DONE"});
+  wait_step_done(what);
   expect_reg(REG_STEP_NS, stored, '1, {what, ": STEP_NS after the step"});
 endtask
 
@@ -1000,6 +1014,192 @@ task automatic test_step_ns_upper();
   check(dut.csr.mode == MODE_TRACK, "step_ns_upper: lock lost");
   check_pbo(-(track_step >>> 24), "step_ns_upper: after the tracking step");
   check_te_span(256, TRACK_LIMIT_PS, "after the tracking step", step_ps);
+  finish_test();
+endtask
+
+// Responses of single accesses, with strobes and protection bits of our choosing
+localparam logic [1:0] RESP_OKAY = 2'b00;
+localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+task automatic expect_write(input int address, input logic [31:0] data, input logic [1:0] expected,
+                            input string why, input logic [3:0] strobes = 4'hF,
+                            input logic [2:0] prot = 3'b000);
+  logic [1:0] resp;
+  u_axi.write(address, data, resp, strobes, prot);
+  check(resp == expected, $sformatf(
+        "%s: write of 0x%08x to 0x%03x with strobes %b answered %0d, expected %0d",
+        why,
+        data,
+        address,
+        strobes,
+        resp,
+        expected
+        ));
+endtask
+
+// Read data is compared only for an OKAY response
+task automatic expect_read(input int address, input logic [31:0] expected_data,
+                           input logic [1:0] expected, input string why,
+                           input logic [2:0] prot = 3'b000);
+  logic [31:0] data;
+  logic [ 1:0] resp;
+  u_axi.read(address, data, resp, prot);
+  check(resp == expected && (resp != RESP_OKAY || data == expected_data), $sformatf(
+        "%s: read of 0x%03x answered %0d with 0x%08x, expected %0d with 0x%08x",
+        why,
+        address,
+        resp,
+        data,
+        expected,
+        expected_data
+        ));
+endtask
+
+// Unimplemented bits, byte strobes, awprot, arprot and address bits 1:0, STEP writes
+// while a step is busy, and the blocks of absent ports. A lock afterwards gives the trace
+// its updates.
+task automatic test_reg_rules();
+  localparam int WIDE_COUNT = 11;
+  localparam int WIDE_REGS[WIDE_COUNT] = '{
+      REG_IRQ_ENABLE,
+      REG_KP_ACQ,
+      REG_CLAMP,
+      REG_LOCK_COUNT,
+      REG_UNLOCK_COUNT,
+      REG_GATE_CTRL,
+      REG_HOLD_CTRL,
+      REG_SEL_CTRL,
+      REG_PPS_WIDTH,
+      REG_TICK_PERIOD,
+      REG_REGEN_RATE
+  };
+  localparam logic [31:0] WIDE_MASKS[WIDE_COUNT] = '{
+      32'h0000_07FF,
+      32'h003F_FFFF,
+      32'h1FFF_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h000F_FFFF,
+      32'h0000_001F,
+      32'h00FF_FFFF,
+      32'h00FF_FFFF,
+      32'h3FFF_FFFF,
+      32'h0000_001F
+  };
+  localparam logic [31:0] WIDE_RESETS[WIDE_COUNT] = '{
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h15D8_67C4,
+      32'd16,
+      32'd4,
+      32'h0004_1010,
+      32'd13,
+      32'h001E_0408,
+      32'd600_000,
+      32'd1_000_000,
+      32'h0000_0000
+  };
+  localparam logic [31:0] TIMERS_RESET = 32'h0040_0020;
+  localparam logic [31:0] REGEN_RESET = 32'h0020_0000;
+  localparam int REG_UNMAPPED = 'h01C;
+  localparam int PORT_UNMAPPED = 'h44;
+  localparam int ABSENT_WORDS[5] = '{
+      REG_PORT_CTRL,
+      REG_RX_LATENCY,
+      REG_PATH_DELAY,
+      REG_CNT_FRAMING,
+      REG_CNT_FAILURES
+  };
+  logic [7:0] present = 8'((1 << NUM_PORTS) - 1);
+  bit locked;
+  int bus_steps;
+  longint bus_sec;
+  logic [31:0] bus_ns;
+  logic [39:0] bus_frac;
+  cycle_limit = 30_000_000;
+  apply_reset(8);
+  check_release();
+
+  // Bits a register does not implement
+  foreach (WIDE_REGS[i]) begin
+    string why = $sformatf("reg_rules: %s", reg_name(WIDE_REGS[i]));
+    reg_write(WIDE_REGS[i], 32'hFFFF_FFFF);
+    expect_reg(WIDE_REGS[i], WIDE_MASKS[i], '1, {why, " after all ones"});
+    reg_write(WIDE_REGS[i], WIDE_RESETS[i]);
+    expect_reg(WIDE_REGS[i], WIDE_RESETS[i], '1, {why, " restored"});
+  end
+  reg_write(REG_REGEN_CTRL, 32'hFFFF_FFFF);
+  expect_reg(REG_REGEN_CTRL, {24'h0F7F_FF, present}, '1, "reg_rules: REGEN_CTRL after all ones");
+  reg_write(REG_REGEN_CTRL, REGEN_RESET);
+
+  // Byte strobes
+  expect_write(REG_SEL_TIMERS, 32'h1122_3344, RESP_OKAY, "reg_rules: bytes 2 and 0", 4'b0101);
+  expect_read(REG_SEL_TIMERS, 32'h0022_0044, RESP_OKAY, "reg_rules: bytes 2 and 0");
+  expect_write(REG_SEL_TIMERS, 32'hFFFF_FFFF, RESP_OKAY, "reg_rules: no strobe", 4'b0000);
+  expect_read(REG_SEL_TIMERS, 32'h0022_0044, RESP_OKAY, "reg_rules: no strobe");
+  expect_write(REG_UNMAPPED, 32'hFFFF_FFFF, RESP_SLVERR, "reg_rules: no strobe, unmapped", 4'b0000);
+  expect_write(REG_STATUS, 32'hFFFF_FFFF, RESP_SLVERR, "reg_rules: no strobe, read-only", 4'b0000);
+
+  // awprot, arprot and address bits 1:0
+  expect_write(REG_SEL_TIMERS + 3, 32'h0030_0018, RESP_OKAY, "reg_rules: address bits 1:0", 4'hF,
+               3'b111);
+  expect_read(REG_SEL_TIMERS + 2, 32'h0030_0018, RESP_OKAY, "reg_rules: address bits 1:0", 3'b101);
+  expect_read(REG_SEL_TIMERS + 1, 32'h0030_0018, RESP_OKAY, "reg_rules: address bits 1:0");
+  reg_write(REG_SEL_TIMERS, TIMERS_RESET);
+  expect_reg(REG_SEL_TIMERS, TIMERS_RESET, '1, "reg_rules: SEL_TIMERS restored");
+
+  // A step of -1 s and 0xFF00000000 of fraction, written with every bit set in STEP_FRAC_HI
+  // and STEP_SEC_HI, then STEP writes refused while it is busy
+  reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  reg_write(REG_STEP_FRAC_LO, 0);
+  reg_write(REG_STEP_FRAC_HI, 32'hFFFF_FFFF);
+  expect_reg(REG_STEP_FRAC_HI, 32'h0000_00FF, '1, "reg_rules: STEP_FRAC_HI after all ones");
+  reg_write(REG_STEP_NS, 0);
+  reg_write(REG_STEP_SEC_LO, 32'hFFFF_FFFF);
+  fork
+    begin
+      reg_write(REG_STEP_SEC_HI, 32'hFFFF_FFFF);
+      expect_write(REG_STEP_NS, 32'd500, RESP_SLVERR, "reg_rules: STEP_NS while busy");
+      expect_write(REG_STEP_FRAC_LO, 32'd1, RESP_SLVERR, "reg_rules: STEP_FRAC_LO while busy");
+      expect_write(REG_STEP_SEC_HI, 32'd0, RESP_SLVERR, "reg_rules: STEP_SEC_HI while busy");
+    end
+    watch_bus_steps(2000, bus_steps, bus_sec, bus_ns, bus_frac);
+  join
+  check(bus_steps == 1 && bus_sec == -1 && bus_ns == 0 && bus_frac == 40'hFF_0000_0000, $sformatf(
+        "reg_rules: %0d bus steps, last %0d s %0d ns frac 0x%010x, expected one of -1 s",
+        bus_steps,
+        bus_sec,
+        bus_ns,
+        bus_frac
+        ));
+  wait_step_done("reg_rules");
+  expect_reg(REG_STEP_FRAC_LO, 0, '1, "reg_rules: after the refused writes");
+  expect_reg(REG_STEP_FRAC_HI, 32'h0000_00FF, '1, "reg_rules: after the refused writes");
+  expect_reg(REG_STEP_NS, 0, '1, "reg_rules: after the refused writes");
+  expect_reg(REG_STEP_SEC_LO, 32'hFFFF_FFFF, '1, "reg_rules: after the refused writes");
+  expect_reg(REG_STEP_SEC_HI, 32'h0000_FFFF, '1, "reg_rules: after the refused writes");
+
+  // Blocks of absent ports
+  for (int p = NUM_PORTS; p < PORTS; p++) begin
+    string why = $sformatf("reg_rules: absent port %0d", p);
+    foreach (ABSENT_WORDS[i]) begin
+      expect_write(port_reg(p, ABSENT_WORDS[i]), 32'hFFFF_FFFF, RESP_OKAY, why);
+      expect_read(port_reg(p, ABSENT_WORDS[i]), 0, RESP_OKAY, why);
+    end
+    expect_write(port_reg(p, REG_PORT_STATUS), 32'hFFFF_FFFF, RESP_SLVERR, why);
+    expect_read(port_reg(p, REG_PORT_STATUS), 0, RESP_OKAY, why);
+    expect_write(port_reg(p, PORT_UNMAPPED), 32'hFFFF_FFFF, RESP_SLVERR, why);
+    expect_read(port_reg(p, PORT_UNMAPPED), 0, RESP_SLVERR, why);
+  end
+
+  start_master(0, START_SEC, START_NS, 40.0, 0.0, 1);
+  u_trace.reference = 0;
+  program_common();
+  program_port(0, 0);
+  reg_write(REG_CTRL, 1);
+  lock_on(0, locked);
+  if (!locked) give_up("reg_rules: no lock on port 0");
+  check_te_span(64, TRACK_LIMIT_PS, "reg_rules tracking");
   finish_test();
 endtask
 
@@ -1642,6 +1842,11 @@ initial begin
     "step_burst": test_step_burst();
     "soft_step": test_soft_step();
     "step_ns_upper": test_step_ns_upper();
+    "reg_rules": test_reg_rules();
+    "reg_rules_ports2": begin
+      if (NUM_PORTS != 2) give_up($sformatf("reg_rules_ports2 built with %0d ports", NUM_PORTS));
+      test_reg_rules();
+    end
     "first_acquire": test_first_acquire();
     "holdover_acquire": test_holdover_acquire();
     "revert": test_revert();
