@@ -266,7 +266,7 @@ REGEN_CTRL      27:24    IDENTITY        0      our master identity
 PORT_CTRL       0        ENABLE          0      port enabled
 PORT_CTRL       15:8     CHANNEL         0      time channel
 PORT_CTRL       19:16    PRIORITY        0      selection priority, lower ranks first
-PORT_CTRL       23:20    BUCKET_DEPTH    8      token bucket depth (1 to 8)
+PORT_CTRL       23:20    BUCKET_DEPTH    8      token bucket depth, 0 to 3 act as 4, 9 to 15 as 8
 PORT_CTRL       31:24    BABBLE_CLEAR    8      update intervals without a drop that clear
                                                 babbling
 PORT_STATUS     2:0      STATE           live   selector state (0 DISABLED, 1 QUALIFYING,
