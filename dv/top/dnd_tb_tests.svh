@@ -562,6 +562,7 @@ task automatic test_babble();
   bit reached;
   logic [31:0] data;
   bit babbling_seen = 1'b0;
+  int babbler = 2;
   cycle_limit = 40_000_000;
   apply_reset(8);
   start_master(0, START_SEC, START_NS, 40.0, 0.0, 1);
@@ -582,7 +583,7 @@ task automatic test_babble();
     begin
       repeat (384 * 18311 / 64) begin
         repeat (64) @(posedge clk);
-        if (dut.sel.babbling[2]) babbling_seen = 1'b1;
+        if (dut.sel.babbling[babbler]) babbling_seen = 1'b1;
         if (dut.sel.state[0] != PORT_SELECTED || dut.csr.mode != MODE_TRACK) begin
           check(1'b0, $sformatf(
                 "babble: port 0 state %s, mode %s", dut.sel.state[0].name(), dut.csr.mode.name()));
@@ -1793,10 +1794,10 @@ task automatic test_reset_first();
         "reset_first: read of cycle 0 returned 0x%08x", read_data));
   expect_reg(REG_SEL_TIMERS, TIMERS_FIRST, '1, "write of cycle 0");
   repeat (16) @(posedge clk);
-  check(
-      framing_expected[1] == 1 && framing_expected[2] == 0 && framing_expected[3] == 0 &&
-            framing_expected[4] == 0 && framing_expected[5] == 1,
-      "reset_first: pairing table disagrees with the planned framing");
+  for (int p = 1; p <= 5 && p < NUM_PORTS; p++) begin
+    check(framing_expected[p] == ((p == 1 || p == 5) ? 1 : 0), $sformatf(
+          "reset_first: pairing table disagrees with the planned framing on port %0d", p));
+  end
   for (int p = 0; p < NUM_PORTS; p++) begin
     expect_reg(port_reg(p, REG_CNT_FRAMING), framing_expected[p], '1, $sformatf(
                "framing after broadcasts around the release, port %0d", p));
