@@ -13,7 +13,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top counter_harness dnd_pkg.sv dnd_counter_ctl_if.sv dnd_lock_if.sv dnd_time_bus_if.sv dnd_time_counter.sv counter_harness.sv
+read_slang --top counter_harness dnd_pkg.sv dnd_counter_ctl_if.sv dnd_lock_if.sv dnd_time_bus_if.sv dnd_time_counter.sv counter_ctl_rules.sv counter_harness.sv
 prep -top counter_harness
 
 [files]
@@ -22,4 +22,5 @@ prep -top counter_harness
 ../../rtl/if/dnd_lock_if.sv
 ../../rtl/if/dnd_time_bus_if.sv
 ../../rtl/time/dnd_time_counter.sv
+../counter_ctl_rules.sv
 counter_harness.sv

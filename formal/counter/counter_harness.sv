@@ -15,8 +15,6 @@ module counter_harness
 );
 
   localparam int BUS_LATENCY = 6;
-  localparam logic [FREQ_W-1:0] FREQ_LO = FREQ_NOM - FREQ_W'(CLAMP_MAX);
-  localparam logic [FREQ_W-1:0] FREQ_HI = FREQ_NOM + FREQ_W'(CLAMP_MAX);
 
   dnd_counter_ctl_if ctl ();
   dnd_lock_if lock ();
@@ -45,25 +43,23 @@ module counter_harness
     first <= 1'b0;
   end
 
-  // Interface rules
-  logic freq_waiting;
-  logic step_waiting;
-  logic [FREQ_W-1:0] freq_held;
-  step_t step_held;
-  always_ff @(posedge clk) begin
-    freq_waiting <= !rst && freq_valid && !ctl.freq_ready;
-    step_waiting <= !rst && step_valid && !ctl.step_ready;
-    freq_held <= freq;
-    step_held <= step;
-  end
-
   always_comb begin
     if (first) assume (rst);
-    assume (freq >= FREQ_LO && freq <= FREQ_HI);
-    assume (step.ns < NS_ROLLOVER);
-    if (freq_waiting) assume (freq_valid && freq == freq_held);
-    if (step_waiting) assume (step_valid && step == step_held);
   end
+
+  // Interface rules
+  counter_ctl_rules #(
+      .NS_LIMIT(NS_ROLLOVER)
+  ) u_rules (
+      .clk       (clk),
+      .rst       (rst),
+      .freq_valid(freq_valid),
+      .freq_ready(ctl.freq_ready),
+      .freq      (freq),
+      .step_valid(step_valid),
+      .step_ready(ctl.step_ready),
+      .step      (step)
+  );
 
   // Accepted steps, delayed to the bus
   logic  accept_line[BUS_LATENCY];
