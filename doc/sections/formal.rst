@@ -41,11 +41,11 @@ times out or whose covers are not all reached. A task is given 900 s.
      - k-induction, depth 2
    * - merge
      - two dnd_ingress_port (WINDOW = 8) and dnd_merge_queue (NUM_PORTS = 2,
-       FIFO_DEPTH = 2, STAMP_W = 6)
-     - an accepted message leaves exactly once, in acceptance order, with its own port
-       and contents, and nothing leaves an empty queue
+       FIFO_DEPTH = 2, STAMP_W = 7)
+     - an accepted message leaves within 43 cycles, exactly once, in acceptance order,
+       with its own port and contents, and nothing leaves an empty queue
      - smtbmc bitwuzla
-     - k-induction, depth 4
+     - k-induction, depth 12 (progress) and 4 (prove)
 
 The run times are listed under Results below.
 
@@ -56,6 +56,8 @@ Both harnesses hold rst in the first cycle and leave it free afterwards, so a re
 mid-run is part of the proof. The frequency word is free within F_nom ± CLAMP_MAX (the
 largest clamp of the loop filter), a step is free with its nanoseconds below the
 rollover, and each of them keeps valid high and its data stable while ready is low.
+Both harnesses take these rules from formal/counter_ctl_rules.sv, with the nanosecond
+limit as a parameter (the rollover of 16 in the counter job, 10^9 in the regen job).
 The lock request of the counter job is free. In the regen job the grid event, the
 regenerator settings (regen_cfg and own_quality) and the answers tx_commit and
 tx_refuse of each port are free in every cycle.
@@ -174,13 +176,36 @@ simulation the same rules are a_in_order and a_conserved of
 dv/checkers/dnd_merge_queue_chk.sv. The cover is a full FIFO while the tagged message
 waits, followed by the tagged message leaving.
 
-The proof assumes the order rule's own condition, that no message waits
-2^(STAMP_W-1) cycles or more (32 cycles here), so it does not show that a stalled queue
-ever lets a message go. The harness holds lemmas on the queue's registers (FIFO
-pointers and counts, stamps by position, the arbiter's snapshot registers and the
-output register), proved with the property, because the property alone is not
-inductive. They read those registers by hierarchical name, so a rename breaks the
-harness build and fails ``make formal``.
+The order rule of the queue holds only while no message waits 2^(STAMP_W-1) cycles or
+more (64 cycles here). The progress task proves that every accepted message leaves the
+queue at most 43 cycles after the cycle of its enqueue, provided the servo behaves as
+the servo section allows, and the prove task takes this bound as its assumption. The
+prove task leaves out.ready free, so its result holds for any servo that keeps to the
+bound. The servo takes one message at a time and is back
+at the boundary within 64 cycles of the handshake (Cycle budget), so a presented message
+never waits longer than that for out.ready. The harness scales this rule down with the
+queue. It assumes only that a message on out.valid is taken by its fourth cycle there
+(SERVICE = 4) and leaves out.ready free otherwise. Arrivals go straight into the queue
+with valid free on every port, which covers every pattern the ingress ports can offer,
+and their contents are left out.
+
+The bound of 43 cycles comes from a lemma that the progress task proves with it. A
+message alone in the queue leaves within 11 cycles: 6 until it is presented, 2 more when
+the other FIFO is refilled from empty just then, and up to 3 cycles waiting for the
+servo. Every message ahead of it adds at most GAP = 8 cycles, the longest time between
+two departures while an older message waits. The next load can lag a departure by 4
+cycles when a FIFO has just been refilled from empty, and the servo may then hold the
+message for 4 cycles. So the lemma asserts,
+for every queued message, that its age plus 8 times the number of messages ahead of it
+is at most 43. With at most 4 messages ahead, 11 + 4 · 8 = 43. The progress task proves
+the bound and the lemma together with the lemmas on the queue's registers.
+
+The harness holds lemmas on the queue's registers (FIFO pointers and counts, stamps by
+position, the arbiter's snapshot registers and the output register), proved with the
+property, because the property alone is not inductive. They read those registers by
+hierarchical name, so a rename breaks the harness build and fails ``make formal``.
+The wait task covers a message taken in the last cycle the servo may hold it while
+every FIFO is full, so the servo rule does not rule out a stall.
 
 The harness takes the port count as a parameter. At four ports the cover was reached,
 but the induction did not finish within the job's 10-minute limit, so the job runs at

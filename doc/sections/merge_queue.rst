@@ -90,12 +90,17 @@ went in and out (a_conserved), ready against the occupancy, and the internal spl
 each FIFO.
 
 The formal job formal/merge proves with two ingress ports (NUM_PORTS = 2, FIFO_DEPTH = 2,
-STAMP_W = 6) that accepted messages are neither lost nor duplicated. The harness tags
+STAMP_W = 7) that accepted messages are neither lost nor duplicated. The harness tags
 one accepted message by a free choice, remembers it and counts the messages accepted
 ahead of it. It then asserts that when that count has run out, the message that leaves
 is the tagged one, with its port and contents, and that nothing leaves an empty queue.
 Because the tag can be any message, this covers every message. The link inputs, the
-port configuration, ticks, window clears, the time bus and out.ready are free. The proof
-assumes what the order rule above assumes, that no message waits 2^(STAMP_W-1) cycles
-or more. It therefore does not show that every message leaves. A cover shows a full
-FIFO while the tag waits, and the tag leaving afterwards.
+port configuration, ticks, window clears, the time bus and out.ready are free. A cover
+shows a full FIFO while the tag waits, and the tag leaving afterwards.
+
+The same job proves that every accepted message leaves within 43 cycles of its enqueue
+when the servo takes each presented message by its fourth cycle on out.valid, a
+narrowed form of the servo's 64-cycle budget. That bound is below the 64 cycles the
+order rule needs at STAMP_W = 7, so under that servo rule the order proof above rests
+on no unproved assumption about waiting times. doc/sections/formal.rst gives the lemma behind
+the bound.

@@ -1,11 +1,27 @@
 // Formal harness of the ingress ports and the merge queue, with one tagged message
+
+// We split the proof in two. The progress task proves from reset, on free arrivals and
+// under the servo rule below, that every message leaves within WAIT_LIMIT cycles. The
+// prove and cover tasks take that bound as an assumption, with the ingress ports in
+// front, while they prove the order, the contents and the lemmas on the queue.
+`ifdef PROGRESS_TASK
+`define WAIT_CHECK(expr) assert (expr)
+`define TAG_CHECK(expr)
+`else
+`define WAIT_CHECK(expr) assume (expr)
+`define TAG_CHECK(expr) assert (expr)
+`endif
+
 module merge_harness
   import dnd_pkg::*;
 #(
     parameter int PORTS = 2,
     parameter int FIFO_DEPTH = 2,
-    parameter int STAMP_W = 6,
+    parameter int STAMP_W = 7,
     parameter int WINDOW = 8,
+    parameter int SERVICE = 4,
+    parameter int GAP = 8,
+    parameter int WAIT_LIMIT = 43,
     localparam int PICK_W = $clog2(PORTS)
 ) (
     input logic                                   clk,
@@ -31,6 +47,11 @@ module merge_harness
   localparam int SLOTS = FIFO_DEPTH + 1;
   localparam int SLOT_W = $clog2(SLOTS + 1);
   localparam logic [STAMP_W-1:0] AGE_LIMIT = STAMP_W'((1 << (STAMP_W - 1)) - 1);
+  localparam int SERVICE_W = $clog2(SERVICE + 1);
+
+  if (WAIT_LIMIT > int'(AGE_LIMIT)) begin : g_bad_limit
+    $error("merge_harness: WAIT_LIMIT must lie below 2^(STAMP_W-1)");
+  end
 
   typedef struct packed {
     rx_msg_t            msg;
@@ -63,6 +84,14 @@ module merge_harness
   assign ticks.upd_tick = upd_tick;
 
   // Design
+`ifdef PROGRESS_TASK
+  // Arrivals go straight to the queue in any pattern, a superset of what the ports offer.
+  // Their contents do not matter here.
+  for (genvar port = 0; port < PORTS; port++) begin : g_arrival
+    assign rx_path[port].valid = rx_valid[port];
+    assign rx_path[port].msg   = '0;
+  end
+`else
   logic       [PORTS-1:0] babbling;
   rx_events_t             events   [PORTS];
 
@@ -87,6 +116,7 @@ module merge_harness
         .out         (rx_path[port])
     );
   end
+`endif
 
   dnd_merge_queue #(
       .NUM_PORTS (PORTS),
@@ -112,6 +142,27 @@ module merge_harness
   always_comb begin
     assume (rst == !started);
   end
+
+`ifdef PROGRESS_TASK
+  // The servo takes one message at a time and is back for the next within 64 cycles of
+  // the handshake (doc/sections/servo.rst, Cycle budget). Scaled down to the narrowed
+  // queue, a presented message is taken by its SERVICE-th cycle on out.valid.
+  logic [SERVICE_W-1:0] presented;
+
+  always_ff @(posedge clk) begin
+    if (rst || !queue.valid || queue.ready) begin
+      presented <= '0;
+    end else begin
+      presented <= presented + SERVICE_W'(1);
+    end
+  end
+
+  always_comb begin
+    if (started && !rst && queue.valid && presented == SERVICE_W'(SERVICE - 1)) begin
+      assume (out_ready);
+    end
+  end
+`endif
 
   // Messages in and out
   logic    [PORTS-1:0] accept;
@@ -194,13 +245,14 @@ module merge_harness
     return stamp_now - stamp;
   endfunction
 
-  // The order rule of the queue holds while no message waits 2^(STAMP_W-1) cycles
+  // Every queued message leaves within WAIT_LIMIT cycles of its enqueue. The limit lies
+  // below 2^(STAMP_W-1), so this also gives the order rule of the queue its condition.
   always_comb begin
     if (started && !rst) begin
       for (int port = 0; port < PORTS; port++) begin
         for (int slot = 0; slot < SLOTS; slot++) begin
           if (SLOT_W'(slot) < queued[port]) begin
-            assume (age(queued_stamp[port][slot]) <= AGE_LIMIT);
+            `WAIT_CHECK(age(queued_stamp[port][slot]) <= STAMP_W'(WAIT_LIMIT));
           end
         end
       end
@@ -258,11 +310,11 @@ module merge_harness
     if (started && !rst) begin
       assert (!queue.valid || held != '0);
       if (tag_pending) begin
-        assert (ahead < held);
+        `TAG_CHECK(ahead < held);
       end
       if (tag_leaves) begin
-        assert (queue.data.port == PORT_W'(tag_port));
-        assert (queue.data.msg == tag_msg);
+        `TAG_CHECK(queue.data.port == PORT_W'(tag_port));
+        `TAG_CHECK(queue.data.msg == tag_msg);
       end
     end
   end
@@ -443,17 +495,66 @@ module merge_harness
 
       // The tag, where it is held
       if (tag_pending) begin
-        assert (tag_index < queued[tag_port]);
-        assert (queued_stamp[tag_port][tag_index] == tag_stamp);
-        assert (ahead == ahead_found);
+        `TAG_CHECK(tag_index < queued[tag_port]);
+        `TAG_CHECK(queued_stamp[tag_port][tag_index] == tag_stamp);
+        `TAG_CHECK(ahead == ahead_found);
         if (out_from[tag_port] && tag_index == '0) begin
-          assert (queue.data.msg == tag_msg);
+          `TAG_CHECK(queue.data.msg == tag_msg);
         end else begin
-          assert (in_fifo[tag_port][tag_index-SLOT_W'(out_from[tag_port])].msg == tag_msg);
+          `TAG_CHECK(in_fifo[tag_port][tag_index-SLOT_W'(out_from[tag_port])].msg == tag_msg);
         end
       end
     end
   end
+
+`ifdef PROGRESS_TASK
+  // Lemma for the progress task. A message alone in the queue leaves within 11 cycles and
+  // every message ahead of it adds at most GAP, so its age plus GAP per message ahead
+  // stays within WAIT_LIMIT, which is 11 + 4 GAP with at most four ahead.
+  function automatic logic precedes(input int port, input int slot, input int other_port,
+                                    input int other_slot);
+    logic [STAMP_W-1:0] slot_age;
+    logic [STAMP_W-1:0] other_age;
+    slot_age  = age(queued_stamp[port][slot]);
+    other_age = age(queued_stamp[other_port][other_slot]);
+    if (port == other_port) begin
+      return slot < other_slot;
+    end
+    return (slot_age > other_age) || ((slot_age == other_age) && (port < other_port));
+  endfunction
+
+  logic [HELD_W:0] ahead_of[PORTS][SLOTS];
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        ahead_of[port][slot] = '0;
+        for (int other_port = 0; other_port < PORTS; other_port++) begin
+          for (int other_slot = 0; other_slot < SLOTS; other_slot++) begin
+            if (SLOT_W'(other_slot) < queued[other_port] && precedes(
+                    other_port, other_slot, port, slot
+                )) begin
+              ahead_of[port][slot] += (HELD_W + 1)'(1);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && !rst) begin
+      for (int port = 0; port < PORTS; port++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (SLOT_W'(slot) < queued[port]) begin
+            assert (int'(age(queued_stamp[port][slot])) + int'(ahead_of[port][slot]) * GAP <=
+                    WAIT_LIMIT);
+          end
+        end
+      end
+    end
+  end
+`endif
 
   // A full FIFO while the tag waits, then the tag leaves
   logic full_seen;
@@ -471,5 +572,14 @@ module merge_harness
       cover (tag_leaves && full_seen);
     end
   end
+
+`ifdef PROGRESS_TASK
+  // A message taken in the last cycle the servo may hold it, with every FIFO full
+  always_comb begin
+    if (started && !rst) begin
+      cover (leave && presented == SERVICE_W'(SERVICE - 1) && full == '1);
+    end
+  end
+`endif
 
 endmodule
