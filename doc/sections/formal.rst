@@ -181,31 +181,35 @@ more (64 cycles here). The progress task proves that every accepted message leav
 queue at most 43 cycles after the cycle of its enqueue, provided the servo behaves as
 the servo section allows, and the prove task takes this bound as its assumption. The
 prove task leaves out.ready free, so its result holds for any servo that keeps to the
-bound. The servo takes one message at a time and is back
-at the boundary within 64 cycles of the handshake (Cycle budget), so a presented message
-never waits longer than that for out.ready. The harness scales this rule down with the
-queue. It assumes only that a message on out.valid is taken by its fourth cycle there
-(SERVICE = 4) and leaves out.ready free otherwise. Arrivals go straight into the queue
-with valid free on every port, which covers every pattern the ingress ports can offer,
-and their contents are left out.
+bound.
 
-The bound of 43 cycles comes from a lemma that the progress task proves with it. A
-message alone in the queue leaves within 11 cycles: 6 until it is presented, 2 more when
-the other FIFO is refilled from empty just then, and up to 3 cycles waiting for the
-servo. Every message ahead of it adds at most GAP = 8 cycles, the longest time between
-two departures while an older message waits. The next load can lag a departure by 4
-cycles when a FIFO has just been refilled from empty, and the servo may then hold the
-message for 4 cycles. So the lemma asserts,
-for every queued message, that its age plus 8 times the number of messages ahead of it
-is at most 43. With at most 4 messages ahead, 11 + 4 · 8 = 43. The progress task proves
-the bound and the lemma together with the lemmas on the queue's registers.
+The servo takes one message at a time and is back at the message boundary within 64
+cycles of the handshake (Cycle budget in the servo section), so a presented message
+waits at most that long for out.ready. The harness scales this rule down with the
+queue and assumes only that a message on out.valid is taken by its fourth cycle there
+(SERVICE = 4). Note that the servo's 64 cycles leave out the cycles a frequency word
+waits for freq_ready and the boundary actions, so the rule, and with it the bound, does
+not cover those waits. Arrivals in the progress task go straight into the queue with
+valid free on every port, which covers every pattern the ingress ports can offer, and
+their contents are left out.
+
+The bound comes from a lemma that the progress task proves with it. A message alone in
+the queue leaves within 11 cycles: 6 until it is presented, 2 more when the other FIFO
+is refilled from empty just then, and up to 3 cycles waiting for the servo. Every
+message ahead of it adds at most GAP = 8 cycles, the longest time between two
+departures while an older message waits. The next load can lag a departure by 4 cycles
+when a FIFO has just been refilled from empty, and the servo may then hold the message
+for 4 cycles. The lemma therefore asserts, for every queued message, that its age plus
+8 times the number of messages ahead of it is at most 43. At most 4 messages can be
+ahead, and 11 + 4 · 8 = 43.
 
 The harness holds lemmas on the queue's registers (FIFO pointers and counts, stamps by
 position, the arbiter's snapshot registers and the output register), proved with the
 property, because the property alone is not inductive. They read those registers by
 hierarchical name, so a rename breaks the harness build and fails ``make formal``.
-The wait task covers a message taken in the last cycle the servo may hold it while
-every FIFO is full, so the servo rule does not rule out a stall.
+The wait task runs with the progress task's inputs and rules. It covers a message taken
+in the last cycle the servo may hold it while every FIFO is full, so the servo rule
+does not rule out a stall, and it reaches the tag cover as well.
 
 The harness takes the port count as a parameter. At four ports the cover was reached,
 but the induction did not finish within the job's 10-minute limit, so the job runs at
@@ -216,8 +220,8 @@ Results
 ~~~~~~~
 
 The figures below were measured by formal/run_formal.py, the script that ``make
-formal`` calls, with four tasks at a time on a machine shared with other work. The
-whole run took under 5 minutes of wall clock.
+formal`` calls, with one task at a time (--jobs 1) on a machine shared with other work.
+The whole run took about 7 minutes of wall clock.
 
 .. list-table::
    :header-rows: 1
@@ -229,23 +233,23 @@ whole run took under 5 minutes of wall clock.
    * - counter
      - prove
      - proved, k-induction at depth 12
-     - 57 s
+     - 21 s
    * - counter
      - cover
      - 1 of 1 covers reached
-     - 3 s
+     - under 1 s
    * - regen
      - lock
      - proved, k-induction at depth 8
-     - 89 s
+     - 45 s
    * - regen
      - prove
      - proved, k-induction at depth 8
-     - 66 s
+     - 33 s
    * - regen
      - cover
      - 2 of 2 covers reached
-     - 149 s
+     - 89 s
    * - select
      - prove
      - proved, k-induction at depth 2
@@ -253,15 +257,23 @@ whole run took under 5 minutes of wall clock.
    * - select
      - cover
      - 1 of 1 covers reached
-     - 5 s
+     - 3 s
+   * - merge
+     - progress
+     - proved, k-induction at depth 12
+     - 172 s
    * - merge
      - prove
      - proved, k-induction at depth 4
-     - 81 s
+     - 49 s
    * - merge
      - cover
      - 1 of 1 covers reached
-     - 18 s
+     - 7 s
+   * - merge
+     - wait
+     - 2 of 2 covers reached
+     - 2 s
 
 As a check that the regen job can fail, the prove task was also run on a copy of the
 regenerator whose nanoseconds were one too high, and it ended without a proof.
