@@ -213,8 +213,11 @@ does not rule out a stall, and it reaches the tag cover as well.
 
 The harness takes the port count as a parameter. At four ports the cover was reached,
 but the induction did not finish within the job's 10-minute limit, so the job runs at
-two ports. The shipped arbiter, with halves of four ports, is checked in simulation by
-a_in_order.
+two ports. Two more runs of the prove task at four ports (STAMP_W = 6, depth 4, with the
+order rule's own 31-cycle condition as the assumption) were made outside ``make
+formal``, one with yices and one with boolector. Each passed its base case within
+seconds and then spent its 10 minutes on the last induction step without an answer. The
+shipped arbiter, with halves of four ports, is checked in simulation by a_in_order.
 
 Results
 ~~~~~~~
