@@ -162,7 +162,7 @@ def simulate(row, copy, args):
     return "ERROR", result.stdout + result.stderr
 
 
-def run_mutant(row, args, waived):
+def run_mutant(row, args, waived, proved):
     copy = (ROOT / args.build / row["id"]).resolve()
     error = apply_mutant(row, copy)
     if error:
@@ -177,6 +177,15 @@ def run_mutant(row, args, waived):
         if verdict == "SURVIVED":
             return row["id"], f"SURVIVED, waiver {proof}", log
         return row["id"], f"{verdict}, but waived (remove the waiver)", output
+
+    # A listed survivor with a proof keeps it passing too
+    if row["id"] in proved:
+        proof, log = prove(row, copy, args)
+        if verdict == "SURVIVED" and proof == "PROVED":
+            return row["id"], "SURVIVED, proved equivalent", ""
+        if verdict == "SURVIVED":
+            return row["id"], f"SURVIVED, proof {proof}", log
+        return row["id"], f"{verdict}, but listed in proved.txt (remove it)", output
     return row["id"], verdict, output
 
 
@@ -219,6 +228,7 @@ def main():
 
     units = load_list("ci_units.txt")
     waived = load_list("waived.txt")
+    proved = load_list("proved.txt")
     known = {key.split("/", 1)[1]: reason
              for key, reason in load_list(ROOT / "doc/known_issues.txt").items()
              if key.startswith("mutant/")}
@@ -235,18 +245,22 @@ def main():
         if mutant in known:
             print(f"{mutant} is both waived and listed as a known issue")
             return 1
+    for mutant in proved:
+        if mutant not in known or mutant in waived:
+            print(f"{mutant} of proved.txt must be listed as a known issue and not waived")
+            return 1
 
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for mutant, verdict, output in pool.map(lambda r: run_mutant(r, args, waived), rows):
-            if verdict == "SURVIVED" and mutant in known:
-                verdict = f"SURVIVED, listed as a known issue: {known[mutant]}"
+        for mutant, verdict, output in pool.map(lambda r: run_mutant(r, args, waived, proved), rows):
+            if verdict in ("SURVIVED", "SURVIVED, proved equivalent") and mutant in known:
+                verdict = f"{verdict}, listed as a known issue: {known[mutant]}"
             elif verdict != "KILLED" and not verdict.startswith("SURVIVED, proved equivalent"):
                 bad += 1
             print(f"{mutant} {verdict}", flush=True)
             if output and verdict != "KILLED" and not verdict.startswith("SURVIVED"):
                 print(output[-2000:])
-            elif verdict.startswith("SURVIVED, waiver"):
+            elif verdict.startswith(("SURVIVED, waiver", "SURVIVED, proof")):
                 print(output[-2000:])
     print(f"mutants: {len(rows)} run, {len(rows) - bad} killed, waived or listed as known")
     print(f"{len(rows) - bad} passed, {bad} failed")
