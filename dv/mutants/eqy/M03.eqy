@@ -1,8 +1,9 @@
 # M03 makes the default of issue_last 1. issue_last reaches a port only through
 # adjust_last[4] with adjust_valid[4], and the issue stage assigns issue_last in the one
 # branch that sets issue_valid and issue_adjust together. The issue flags and the adjust
-# pipeline are left unmatched so that the proof follows them as one. Every other register
-# is a cut point, free in each cycle.
+# pipeline are left unmatched so that the proof follows them as one. The whole unit is
+# one partition, so every other register is kept in both designs and compared in every
+# cycle.
 #
 # A difference in the start state of an induction step takes up to six cycles to reach
 # resp_valid (issue, four adjust stages, the response register), so depth 7 closes it.

@@ -12,7 +12,7 @@
 # engine state partition holds est_ready_q, and PDR closes it in seconds. k-induction
 # cannot, because the step may start with the gold and gate copies of frozen_q apart, and
 # they stay apart for any number of cycles while the engine waits on its free inputs.
-# It is not run by make mutants.
+# make mutants runs it, because M08 is listed in proved.txt.
 [match *]
 gold-nomatch gap_q
 gold-nomatch tick_legal
