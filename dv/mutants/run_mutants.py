@@ -169,23 +169,17 @@ def run_mutant(row, args, waived, proved):
         return row["id"], "LINE GONE", error
     verdict, output = simulate(row, copy, args)
 
-    # A waiver holds only with its equivalence proof, run on every pass
-    if row["id"] in waived:
+    # A waiver, and a listed survivor in proved.txt, hold only while the proof passes
+    if row["id"] in waived or row["id"] in proved:
+        source = "waived.txt" if row["id"] in waived else "proved.txt"
         proof, log = prove(row, copy, args)
         if verdict == "SURVIVED" and proof == "PROVED":
-            return row["id"], f"SURVIVED, proved equivalent and waived: {waived[row['id']]}", ""
-        if verdict == "SURVIVED":
-            return row["id"], f"SURVIVED, waiver {proof}", log
-        return row["id"], f"{verdict}, but waived (remove the waiver)", output
-
-    # A listed survivor with a proof keeps it passing too
-    if row["id"] in proved:
-        proof, log = prove(row, copy, args)
-        if verdict == "SURVIVED" and proof == "PROVED":
+            if row["id"] in waived:
+                return row["id"], f"SURVIVED, proved equivalent and waived: {waived[row['id']]}", ""
             return row["id"], "SURVIVED, proved equivalent", ""
         if verdict == "SURVIVED":
             return row["id"], f"SURVIVED, proof {proof}", log
-        return row["id"], f"{verdict}, but listed in proved.txt (remove it)", output
+        return row["id"], f"{verdict}, but listed in {source} (remove it)", output
     return row["id"], verdict, output
 
 
@@ -260,7 +254,7 @@ def main():
             print(f"{mutant} {verdict}", flush=True)
             if output and verdict != "KILLED" and not verdict.startswith("SURVIVED"):
                 print(output[-2000:])
-            elif verdict.startswith(("SURVIVED, waiver", "SURVIVED, proof")):
+            elif verdict.startswith("SURVIVED, proof"):
                 print(output[-2000:])
     print(f"mutants: {len(rows)} run, {len(rows) - bad} killed, waived or listed as known")
     print(f"{len(rows) - bad} passed, {bad} failed")
