@@ -757,7 +757,6 @@ task automatic test_soft_step();
   real after_ps;
   real moved_ps;
   logic [31:0] data;
-  int waited = 0;
   cycle_limit = 40_000_000;
   apply_reset(8);
   start_master(0, START_SEC, START_NS, 40.0, 0.0, 1);
@@ -777,12 +776,7 @@ task automatic test_soft_step();
   reg_write(REG_STEP_NS, 0);
   reg_write(REG_STEP_SEC_LO, -37);
   reg_write(REG_STEP_SEC_HI, 32'h0000_FFFF);
-  do begin
-    reg_read(REG_STATUS, data);
-    waited++;
-  end while (data[24] && waited < 10_000);
-  check(!data[24], "soft_step: STEP_BUSY never fell");
-  expect_reg(REG_IRQ_STATUS, 32'h0000_0402, 32'h0000_0402, "soft_step: STEP and SW_STEP_DONE");
+  wait_step_done("soft_step", 10_000);
   wait_ticks(4);
   mean_te(32, after_ps);
 
@@ -828,14 +822,19 @@ task automatic watch_bus_steps(input int cycles, output int count, output longin
   end
 endtask
 
-task automatic wait_step_done(input string what);
+// Read STATUS until STEP_BUSY falls, at most max_reads times
+task automatic wait_step_idle(input string what, input int max_reads);
   logic [31:0] data;
   int waited = 0;
   do begin
     reg_read(REG_STATUS, data);
     waited++;
-  end while (data[24] && waited < 1000);
+  end while (data[24] && waited < max_reads);
   check(!data[24], $sformatf("%s: STEP_BUSY never fell", what));
+endtask
+
+task automatic wait_step_done(input string what, input int max_reads = 1000);
+  wait_step_idle(what, max_reads);
   expect_reg(REG_IRQ_STATUS, 32'h0000_0402, 32'h0000_0402, {what, ": STEP and SW_STEP_DONE"});
 endtask
 
@@ -1394,14 +1393,12 @@ task automatic test_rollover();
   longint unsigned seconds;
   logic [71:0] offset;
   logic [41:0] freq;
-  logic [31:0] data;
   longint latency = -1;
   longint write_cycle;
   longint word_cycle;
   longint rollover_cycle;
   int faults;
   int on_rollover = 0;
-  int waited;
   cycle_limit = 20_000_000;
   apply_reset(8);
 
@@ -1416,12 +1413,7 @@ task automatic test_rollover();
     reg_write(REG_STEP_NS, 32'd999_980_000 - 32'(offset[71:40]));
     reg_write(REG_STEP_SEC_LO, 0);
     reg_write(REG_STEP_SEC_HI, 0);
-    waited = 0;
-    do begin
-      reg_read(REG_STATUS, data);
-      waited++;
-    end while (data[24] && waited < 1000);
-    check(!data[24], "rollover: STEP_BUSY never fell");
+    wait_step_idle("rollover", 1000);
 
     // The rollover cycle follows from the bus, which now runs at a known word
     @(negedge clk);
