@@ -1831,6 +1831,7 @@ initial begin
     "reset_mid": test_reset_mid();
     "reset_alone": test_reset_alone();
     "reset_first": test_reset_first();
+    "reset_async": test_reset_async();
     "holdover": test_holdover();
     "step_burst": test_step_burst();
     "soft_step": test_soft_step();

@@ -23,6 +23,8 @@ dv/checkers/dnd_tick_gen_chk.sv
 dv/checkers/dnd_tick_gen_bind.sv
 dv/checkers/dnd_time_counter_chk.sv
 dv/checkers/dnd_time_counter_bind.sv
+dv/checkers/dnd_top_reset_chk.sv
+dv/checkers/dnd_top_reset_bind.sv
 dv/models/fakeregfile_64x64.sv
 +incdir+dv/top
 dv/top/dnd_tb_pkg.sv
