@@ -318,9 +318,9 @@ module dnd_regenerator
     end
   end
 
-  // Outputs
+  // Outputs, tx_valid gated by rst as well, because rst asserts ahead of the clock
   assign lock.req = req_q;
-  assign tx_valid = offer_q;
+  assign tx_valid = offer_q & {NUM_PORTS{!rst}};
   assign csr.tx_sent = sent_q;
   assign csr.tx_commit = answered_commit_q;
   assign csr.tx_refuse = answered_refuse_q;

@@ -378,16 +378,20 @@ module dnd_regs
   end
 
   irq_word_t irq_status_q;
+  logic      irq_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       irq_status_q <= '0;
-      irq          <= 1'b0;
+      irq_q        <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      irq          <= |(irq_status_q & global_words[RW_IRQ_ENABLE]);
+      irq_q        <= |(irq_status_q & global_words[RW_IRQ_ENABLE]);
     end
   end
+
+  // Gated by rst as well, because rst asserts ahead of the clock
+  assign irq = irq_q && !rst;
 
   // Read side
   dnd_regs_read #(

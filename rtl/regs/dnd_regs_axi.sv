@@ -44,11 +44,17 @@ module dnd_regs_axi #(
   logic w_held;
   logic ar_held;
   logic rd_stage;
+  logic bvalid_q;
+  logic rvalid_q;
 
   // Each entry is freed by its response, so one write and one read are outstanding at most
   assign s_axi_awready = !rst && !aw_held;
   assign s_axi_wready  = !rst && !w_held;
-  assign s_axi_arready = !rst && !ar_held && !rd_stage && !s_axi_rvalid;
+  assign s_axi_arready = !rst && !ar_held && !rd_stage && !rvalid_q;
+
+  // Gated by rst as well, because rst asserts ahead of the clock
+  assign s_axi_bvalid  = bvalid_q && !rst;
+  assign s_axi_rvalid  = rvalid_q && !rst;
 
   // Write address and data
   always_ff @(posedge clk) begin
@@ -58,13 +64,13 @@ module dnd_regs_axi #(
     end else begin
       if (s_axi_awvalid && s_axi_awready) begin
         aw_held <= 1'b1;
-      end else if (s_axi_bvalid && s_axi_bready) begin
+      end else if (bvalid_q && s_axi_bready) begin
         aw_held <= 1'b0;
       end
 
       if (s_axi_wvalid && s_axi_wready) begin
         w_held <= 1'b1;
-      end else if (s_axi_bvalid && s_axi_bready) begin
+      end else if (bvalid_q && s_axi_bready) begin
         w_held <= 1'b0;
       end
     end
@@ -80,18 +86,18 @@ module dnd_regs_axi #(
     end
   end
 
-  assign wr_apply = aw_held && w_held && !s_axi_bvalid;
+  assign wr_apply = aw_held && w_held && !bvalid_q;
 
   // Write response
   always_ff @(posedge clk) begin
     if (rst) begin
-      s_axi_bvalid <= 1'b0;
-      s_axi_bresp  <= RESP_OKAY;
+      bvalid_q    <= 1'b0;
+      s_axi_bresp <= RESP_OKAY;
     end else if (wr_apply) begin
-      s_axi_bvalid <= 1'b1;
-      s_axi_bresp  <= wr_error ? RESP_SLVERR : RESP_OKAY;
+      bvalid_q    <= 1'b1;
+      s_axi_bresp <= wr_error ? RESP_SLVERR : RESP_OKAY;
     end else if (s_axi_bready) begin
-      s_axi_bvalid <= 1'b0;
+      bvalid_q <= 1'b0;
     end
   end
 
@@ -117,15 +123,15 @@ module dnd_regs_axi #(
   // Read response
   always_ff @(posedge clk) begin
     if (rst) begin
-      s_axi_rvalid <= 1'b0;
-      s_axi_rdata  <= '0;
-      s_axi_rresp  <= RESP_OKAY;
+      rvalid_q    <= 1'b0;
+      s_axi_rdata <= '0;
+      s_axi_rresp <= RESP_OKAY;
     end else if (rd_stage) begin
-      s_axi_rvalid <= 1'b1;
-      s_axi_rdata  <= rd_data;
-      s_axi_rresp  <= rd_error ? RESP_SLVERR : RESP_OKAY;
+      rvalid_q    <= 1'b1;
+      s_axi_rdata <= rd_data;
+      s_axi_rresp <= rd_error ? RESP_SLVERR : RESP_OKAY;
     end else if (s_axi_rready) begin
-      s_axi_rvalid <= 1'b0;
+      rvalid_q <= 1'b0;
     end
   end
 
