@@ -2,17 +2,17 @@
 // a flop array; above that it is tiled from the platform's 64 x 64 register-file macro.
 // A read of the address being written returns the old data.
 module dnd_ram_1r1w #(
-    parameter int WIDTH = 32,
-    parameter int DEPTH = 8,
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 8,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              we,
     input  logic [ADDR_W-1:0] waddr,
-    input  logic [WIDTH-1:0]  wdata,
+    input  logic [ WIDTH-1:0] wdata,
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
-    output logic [WIDTH-1:0]  rdata
+    output logic [ WIDTH-1:0] rdata
 );
 
   localparam int FLOP_LIMIT = 4096;

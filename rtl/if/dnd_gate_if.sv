@@ -5,16 +5,16 @@ interface dnd_gate_if;
 
   logic                     req_valid;
   gate_op_e                 req_op;
-  logic [PORT_W-1:0]        req_port;
-  logic signed [OFS_W-1:0]  req_value;
+  logic        [PORT_W-1:0] req_port;
+  logic signed [ OFS_W-1:0] req_value;
 
   logic                     resp_valid;
   logic                     resp_accept;
   logic                     resp_live;
   logic                     resp_real_step;
 
-  logic [PORT_W-1:0]        med_port;
-  logic signed [OFS_W-1:0]  median;
+  logic        [PORT_W-1:0] med_port;
+  logic signed [ OFS_W-1:0] median;
 
   modport servo(
       output req_valid, req_op, req_port, req_value, med_port,

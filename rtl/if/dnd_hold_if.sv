@@ -12,7 +12,7 @@ interface dnd_hold_if;
 
   logic                      est_valid;
   logic signed [INTEG_W-1:0] est;
-  logic [5:0]                fill;
+  logic        [        5:0] fill;
 
   modport servo(
       output record, sample_valid, sample, freeze, clear, clamp_hi, clamp_lo,

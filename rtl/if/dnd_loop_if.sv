@@ -6,11 +6,11 @@ interface dnd_loop_if;
   logic                      req_valid;
   loop_op_e                  req_op;
   logic                      req_track;
-  logic signed [U_W-1:0]     req_u;
+  logic signed [    U_W-1:0] req_u;
   logic signed [INTEG_W-1:0] req_load;
 
   logic                      resp_valid;
-  logic [FREQ_W-1:0]         resp_freq;
+  logic        [ FREQ_W-1:0] resp_freq;
   logic signed [INTEG_W-1:0] resp_integ;
   logic                      resp_clamp_hi;
   logic                      resp_clamp_lo;

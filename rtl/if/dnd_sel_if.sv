@@ -6,25 +6,25 @@ interface dnd_sel_if #(
   import dnd_pkg::*;
 
   // Servo to selector
-  logic                  upd_valid;
-  logic [PORT_W-1:0]     upd_port;
-  logic                  upd_live;
-  logic [QUAL_W-1:0]     upd_quality;
-  logic [ID_W-1:0]       upd_identity;
-  logic                  commit;
-  logic                  deselect;
+  logic                        upd_valid;
+  logic        [   PORT_W-1:0] upd_port;
+  logic                        upd_live;
+  logic        [   QUAL_W-1:0] upd_quality;
+  logic        [     ID_W-1:0] upd_identity;
+  logic                        commit;
+  logic                        deselect;
 
   // Selector to servo
-  logic                  prop_valid;
-  logic [PORT_W-1:0]     prop_port;
-  logic                  sel_valid;
-  logic [PORT_W-1:0]     sel_port;
-  port_state_e           state        [NUM_PORTS];
-  logic [QUAL_W-1:0]     quality      [NUM_PORTS];
+  logic                        prop_valid;
+  logic        [   PORT_W-1:0] prop_port;
+  logic                        sel_valid;
+  logic        [   PORT_W-1:0] sel_port;
+  port_state_e                 state        [NUM_PORTS];
+  logic        [   QUAL_W-1:0] quality      [NUM_PORTS];
 
   // Selector to ingress, ingress to selector
-  logic [NUM_PORTS-1:0]  window_clear;
-  logic [NUM_PORTS-1:0]  babbling;
+  logic        [NUM_PORTS-1:0] window_clear;
+  logic        [NUM_PORTS-1:0] babbling;
 
   modport servo(
       output upd_valid, upd_port, upd_live, upd_quality, upd_identity, commit, deselect,
