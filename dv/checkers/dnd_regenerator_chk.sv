@@ -40,6 +40,9 @@ module dnd_regenerator_chk
     end
   end
 
+  no_offer_in_reset :
+  assert property (@(posedge clk) rst |-> tx_valid == '0);
+
   lock_until_launch :
   assert property (@(posedge clk) disable iff (rst) req ##1 !req |-> $past(
       reached_q || (granted_q && bus_cycle == launch)

@@ -21,5 +21,6 @@ bind dnd_regs dnd_regs_chk #(
     .s_axi_rvalid (s_axi_rvalid),
     .s_axi_rready (s_axi_rready),
     .s_axi_rdata  (s_axi_rdata),
-    .s_axi_rresp  (s_axi_rresp)
+    .s_axi_rresp  (s_axi_rresp),
+    .irq          (irq)
 );

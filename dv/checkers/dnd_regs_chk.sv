@@ -21,7 +21,8 @@ module dnd_regs_chk #(
     input logic                  s_axi_rvalid,
     input logic                  s_axi_rready,
     input logic [          31:0] s_axi_rdata,
-    input logic [           1:0] s_axi_rresp
+    input logic [           1:0] s_axi_rresp,
+    input logic                  irq
 );
 
   logic aw_done;
@@ -65,12 +66,15 @@ module dnd_regs_chk #(
     end
   end
 
-  // Nothing ready in reset, and no response from the first reset edge on
+  // Nothing ready, no response and no interrupt in reset
   a_reset_not_ready :
   assert property (@(posedge clk) rst |-> !s_axi_awready && !s_axi_wready && !s_axi_arready);
 
   a_reset_no_response :
-  assert property (@(posedge clk) rst |=> (rst |-> !s_axi_bvalid && !s_axi_rvalid));
+  assert property (@(posedge clk) rst |-> !s_axi_bvalid && !s_axi_rvalid);
+
+  a_reset_no_irq :
+  assert property (@(posedge clk) rst |-> !irq);
 
   a_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(
