@@ -75,20 +75,8 @@ def read_unit(unit):
     return imports, parameters, plain, interface_ports
 
 
-def override(parameters, values):
-    """Parameter declarations with the defaults of a build put in place of the unit's."""
-    names = [parameter.split("=")[0].split()[-1] for parameter in parameters]
-    for name in values:
-        if name not in names:
-            raise SystemExit(f"no parameter {name} to set")
-    return [f"{parameter.split('=')[0].rstrip()} = {values[name]}" if name in values
-            else parameter for name, parameter in zip(names, parameters)]
-
-
-def harness(unit, interfaces, build=None, values=None):
+def harness(unit, interfaces):
     imports, parameters, plain, interface_ports = read_unit(unit)
-    parameters = override(parameters, values or {})
-    module = f"{unit}_{build}_pnr" if build else f"{unit}_pnr"
     imports = ["dnd_pkg"] + [name for name in imports if name != "dnd_pkg"]
     ports = list(plain)
     body = []
@@ -119,12 +107,9 @@ def harness(unit, interfaces, build=None, values=None):
                 body.append(f"  assign {flat} = {name}.{signal};")
         connections.append((name, name if array else f"{name}.{port['modport']}"))
         body.append("")
-    lines = [f"// Layout harness of {unit} with its interface ports brought out flat."]
-    if build:
-        settings = ", ".join(f"{key} = {value}" for key, value in values.items())
-        lines.append(f"// Parameters of the {build} build: {settings}.")
-    lines += ["// Written by pnr/make_harness.py; edit that script rather than this file.",
-              f"module {module}"]
+    lines = [f"// Layout harness of {unit} with its interface ports brought out flat.",
+             "// Written by pnr/make_harness.py; edit that script rather than this file.",
+             f"module {unit}_pnr"]
     lines += [f"  import {name}::*;" for name in imports]
     if parameters:
         lines.append("#(")
@@ -158,23 +143,11 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="+", help="unit module names, such as dnd_loop_filter")
     parser.add_argument("--out", type=Path, default=ROOT / "pnr" / "harness")
-    parser.add_argument("--build", help="build name, added to the harness name, such as nodrift")
-    parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
-                        help="parameter default of the build, such as DRIFT_EN=0")
     args = parser.parse_args()
-    if bool(args.build) != bool(args.param):
-        parser.error("--build and --param go together")
-    values = {}
-    for setting in args.param:
-        key, equals, value = setting.partition("=")
-        if not equals or not key or not value:
-            parser.error(f"bad --param {setting}")
-        values[key] = value
     interfaces = read_interfaces()
     args.out.mkdir(parents=True, exist_ok=True)
     for unit in args.units:
-        name = f"{unit}_{args.build}" if args.build else unit
-        (args.out / f"{name}_pnr.sv").write_text(harness(unit, interfaces, args.build, values))
+        (args.out / f"{unit}_pnr.sv").write_text(harness(unit, interfaces))
     return 0
 
 

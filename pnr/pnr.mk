@@ -1,10 +1,10 @@
 # Layout of the unit harnesses: synthesis, the stock flow, equivalence, reports
 
 # Units of the default build, then the units whose RTL or parameters differ in another
-# shipped build. DRIFT_EN changes the holdover memory and the build register, and
-# REGEN_EN the build register alone (noregen leaves the regenerator out). Every other
-# unit is the same in all three builds. Besides wiring, dnd_top holds only the reset
-# synchronizer.
+# shipped build, named UNIT_BUILD. DRIFT_EN changes the holdover memory and the build
+# register, and REGEN_EN the build register alone (noregen leaves the regenerator out).
+# Every other unit is the same in all three builds. Besides wiring, dnd_top holds only
+# the reset synchronizer.
 PNR_UNITS ?= time_counter tick_gen ingress_port merge_queue servo phase_detector \
   outlier_gate loop_filter holdover source_select regenerator regs \
   holdover_nodrift regs_nodrift regs_noregen reset_sync
@@ -13,7 +13,15 @@ PNR_CONFIG := $(abspath pnr/config.mk)
 PNR_SDC := $(abspath pnr/dnd_unit.sdc)
 NUM_CORES ?= 4
 
-pnr_top = dnd_$(1)_pnr
+# Harness and top parameters of a layout
+# A UNIT_BUILD layout synthesizes the harness of UNIT with the top parameters of that
+# build, PARAMS_BUILD of the Makefile.
+pnr_build = $(filter $(SHIPPED_BUILDS),$(lastword $(subst _, ,$(1))))
+pnr_unit = $(patsubst %_$(call pnr_build,$(1)),%,$(1))
+pnr_top = dnd_$(call pnr_unit,$(1))_pnr
+pnr_harness = pnr/harness/$(call pnr_top,$(1)).sv
+pnr_params = $(addprefix $(PNR_SYNTH_PARAM) ,$(PARAMS_$(call pnr_build,$(1))))
+
 pnr_work = $(abspath $(PNR_BUILD)/$(1))
 pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
 pnr_flow_args = DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(call pnr_work,$(1)) \
@@ -29,6 +37,7 @@ PNR_FLOW_VARS_reset_sync = HOLD_SLACK_MARGIN=20
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 .SECONDARY:
+.SECONDEXPANSION:
 
 # Every unit is taken as far as it goes before the report, which fails on any miss
 pnr:
@@ -41,12 +50,12 @@ pnr-report:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_BUILD)/%/eq.pass
 
 # Synthesis of one harness
-$(PNR_BUILD)/%/synth/netlist.v: pnr/harness/dnd_%_pnr.sv $(PNR_SDC) $(RTL_F) | pnr-tools-check
+$(PNR_BUILD)/%/synth/netlist.v: $$(call pnr_harness,$$*) $(PNR_SDC) $(RTL_F) | pnr-tools-check
 	rm -rf $(PNR_BUILD)/$*/synth
 	mkdir -p $(PNR_BUILD)/$*/synth
-	$(PNR_SYNTH_CMD) --top $(call pnr_top,$*) $(PNR_SYNTH_SDC) $(PNR_SDC) \
+	$(PNR_SYNTH_CMD) --top $(call pnr_top,$*) $(call pnr_params,$*) $(PNR_SYNTH_SDC) $(PNR_SDC) \
 	  $(PNR_SYNTH_STAGES) $(PNR_BUILD)/$*/synth/stages -o $@.tmp \
-	  -f $(RTL_F) pnr/harness/dnd_$*_pnr.sv > $(PNR_BUILD)/$*/synth/synth.log 2>&1
+	  -f $(RTL_F) $(call pnr_harness,$*) > $(PNR_BUILD)/$*/synth/synth.log 2>&1
 	mv $@.tmp $@
 
 # Place and route
@@ -69,8 +78,8 @@ $(PNR_BUILD)/%/eq.pass: $(PNR_BUILD)/%/flow.done
 	mkdir -p $(PNR_BUILD)/$*/eq/in
 	cp -r $(PNR_BUILD)/$*/synth/stages $(PNR_BUILD)/$*/eq/in/stages
 	cp $(call pnr_results,$*)/6_final.v $(PNR_BUILD)/$*/eq/in/net.v
-	$(PNR_REF_CMD) --top $(call pnr_top,$*) -o $(PNR_BUILD)/$*/eq/in/ref.v \
-	  -f $(RTL_F) pnr/harness/dnd_$*_pnr.sv > $(PNR_BUILD)/$*/eq/ref.log 2>&1
+	$(PNR_REF_CMD) --top $(call pnr_top,$*) $(call pnr_params,$*) -o $(PNR_BUILD)/$*/eq/in/ref.v \
+	  -f $(RTL_F) $(call pnr_harness,$*) > $(PNR_BUILD)/$*/eq/ref.log 2>&1
 	$(PNR_EQ_JOB_CMD) $(call pnr_top,$*) $(PNR_LIBS) > $(PNR_BUILD)/$*/eq/job.yaml
 	cd $(PNR_BUILD)/$*/eq && $(PNR_EQ_CMD) job.yaml > run.log 2>&1 \
 	  || { echo "equivalence of $* not proved, see $(PNR_BUILD)/$*/eq/run.log"; exit 1; }
