@@ -3,7 +3,8 @@
 module dnd_ingress_port_pnr
   import dnd_pkg::*;
 #(
-    parameter int PORT_ID = 0
+    parameter int PORT_ID = 0,
+    parameter int WINDOW  = 64
 ) (
     input logic clk,
     input logic rst,
@@ -53,7 +54,8 @@ module dnd_ingress_port_pnr
   assign out.ready = out_ready;
 
   dnd_ingress_port #(
-      .PORT_ID(PORT_ID)
+      .PORT_ID(PORT_ID),
+      .WINDOW (WINDOW)
   ) u_unit (
       .clk(clk),
       .rst(rst),

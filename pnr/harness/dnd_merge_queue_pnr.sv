@@ -3,7 +3,9 @@
 module dnd_merge_queue_pnr
   import dnd_pkg::*;
 #(
-    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
+    parameter int FIFO_DEPTH = 8,
+    parameter int STAMP_W = CYCLE_W
 ) (
     input logic clk,
     input logic rst,
@@ -48,7 +50,9 @@ module dnd_merge_queue_pnr
   assign out.ready = out_ready;
 
   dnd_merge_queue #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .FIFO_DEPTH(FIFO_DEPTH),
+      .STAMP_W(STAMP_W)
   ) u_unit (
       .clk(clk),
       .rst(rst),

@@ -3,7 +3,10 @@
 module dnd_regenerator_pnr
   import dnd_pkg::*;
 #(
-    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
+    parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
+    parameter logic [NS_W-1:0] NS_ROLLOVER = NS_PER_SEC,
+    parameter logic [LEAD_W-1:0] LEAD_MIN = LEAD_W'(16),
+    parameter logic [LEAD_W-1:0] LEAD_MAX = LEAD_W'(64)
 ) (
     input logic clk,
     input logic rst,
@@ -66,7 +69,10 @@ module dnd_regenerator_pnr
   assign csr_tx_refuse = csr.tx_refuse;
 
   dnd_regenerator #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .NS_ROLLOVER(NS_ROLLOVER),
+      .LEAD_MIN(LEAD_MIN),
+      .LEAD_MAX(LEAD_MAX)
   ) u_unit (
       .clk(clk),
       .rst(rst),

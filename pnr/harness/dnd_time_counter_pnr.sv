@@ -3,7 +3,8 @@
 module dnd_time_counter_pnr
   import dnd_pkg::*;
 #(
-    parameter logic [NS_W-1:0] NS_ROLLOVER = NS_PER_SEC
+    parameter logic [NS_W-1:0] NS_ROLLOVER = NS_PER_SEC,
+    parameter int SEC_COUNT_W = SEC_W
 ) (
     input logic clk,
     input logic rst,
@@ -52,7 +53,8 @@ module dnd_time_counter_pnr
   assign bus_step = bus.step;
 
   dnd_time_counter #(
-      .NS_ROLLOVER(NS_ROLLOVER)
+      .NS_ROLLOVER(NS_ROLLOVER),
+      .SEC_COUNT_W(SEC_COUNT_W)
   ) u_unit (
       .clk (clk),
       .rst (rst),
