@@ -26,6 +26,8 @@ bind dnd_servo dnd_servo_chk #(
     .commit      (sel.commit),
     .deselect    (sel.deselect),
     .prop_valid  (sel.prop_valid),
+    .sel_valid   (sel.sel_valid),
+    .sel_port    (sel.sel_port),
     .mode        (mode),
     .src_valid   (src_valid),
     .src_port    (src_port),

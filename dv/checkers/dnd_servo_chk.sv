@@ -26,6 +26,8 @@ module dnd_servo_chk #(
     input logic commit,
     input logic deselect,
     input logic prop_valid,
+    input logic sel_valid,
+    input logic [dnd_pkg::PORT_W-1:0] sel_port,
     input dnd_pkg::loop_mode_e mode,
     input logic src_valid,
     input logic [dnd_pkg::PORT_W-1:0] src_port,
@@ -128,6 +130,12 @@ module dnd_servo_chk #(
 
   a_commit_or_deselect :
   assert property (@(posedge clk) disable iff (rst) !(commit && deselect));
+
+  // A selection exists only through a commit the servo has taken, so back at the boundary
+  // the servo's source is the selected port
+  a_source_is_selected :
+  assert property (@(posedge clk) disable iff (rst)
+      idle && sel_valid |-> src_valid && src_port == sel_port);
 
   // Mode invariants
   a_source_in_loop_modes :

@@ -1191,6 +1191,79 @@ module tb_servo #(
       check(csr.mode == MODE_TRACK && loop_values[$] == 300 * NS_RAW, "lock kept through the step");
     end
 
+    // A failover that keeps the mode keeps the lock run. With LOCK_COUNT 16, 15 samples under
+    // the lock threshold on port 0 and one on the standby after the failover reach TRACK.
+    if (test == "lock_failover") begin
+      int standby;
+      standby = port_or(3, 1);
+      csr.loop_cfg.lock_count = 16'd16;
+      master_ahead[0] = 300 * NS_RAW;
+      repeat (3) send_time(0);
+      propose(0);
+      master_ahead[standby] = 1300 * NS_RAW;
+      repeat (2) send_time(standby);
+      repeat (15) send_time(0);
+      check(csr.mode == MODE_ACQUIRE && ev_lock_gained == 0, "15 samples under the threshold");
+      fail_source();
+      sel.prop_valid <= 1'b1;
+      sel.prop_port  <= PORT_W'(standby);
+      repeat (200) @(posedge clk);
+      check(commit_count == 2 && csr.src_port == standby && csr.mode == MODE_ACQUIRE,
+            "failover in ACQUIRE");
+      pbo_add(wrap(expected_e(standby) - expected_e(0)));
+      send_time(standby);
+      check(pd_u == sat_u(wrap(expected_e(standby) - expected_pbo16())) && pd_u < 500 * NS_RAW,
+            "sample of the new source under the threshold");
+      check(csr.mode == MODE_TRACK && ev_lock_gained == 1, "16th sample of the run locks");
+    end
+
+    // The same for the unlock run. UNLOCK_COUNT 4, three samples above the unlock threshold on
+    // port 0, a failover, then the standby's master moves by 3 us.
+    if (test == "unlock_failover") begin
+      int standby;
+      standby = port_or(3, 1);
+      acquire_and_lock();
+      csr.loop_cfg.unlock_count = 16'd4;
+      master_ahead[standby] = 1300 * NS_RAW;
+      repeat (2) send_time(standby);
+      master_ahead[0] = 3300 * NS_RAW;
+      repeat (3) begin
+        send_time(0);
+        check(pd_u > 1000 * NS_RAW, "sample above the unlock threshold");
+      end
+      check(csr.mode == MODE_TRACK && ev_lock_lost == 0, "three samples above the threshold");
+      fail_source();
+      sel.prop_valid <= 1'b1;
+      sel.prop_port  <= PORT_W'(standby);
+      repeat (200) @(posedge clk);
+      check(commit_count == 2 && csr.src_port == standby && csr.mode == MODE_TRACK,
+            "failover in TRACK");
+      master_ahead[standby] = 4300 * NS_RAW;
+      send_time(standby);
+      check(pd_u > 1000 * NS_RAW, "sample of the new source above the unlock threshold");
+      check(csr.mode == MODE_ACQUIRE && ev_lock_lost == 1, "fourth sample of the run unlocks");
+    end
+
+    // A port disabled while its message is in the servo gets no selector update
+    if (test == "disable_in_flight") begin
+      int other;
+      other = port_or(2, 1);
+      send_time(other);
+      check(upd_count == 1, "update for an enabled port");
+      fork
+        send_time(other);
+        begin
+          @(posedge clk iff pd.req_valid);
+          sel.state[other] <= PORT_DISABLED;
+        end
+      join
+      check(sample_req_count == 2, "the message was sampled");
+      check(upd_count == 1, "no update once the port is DISABLED");
+      sel.state[other] = PORT_STANDBY;
+      send_time(other);
+      check(upd_count == 2, "updates again once enabled");
+    end
+
     drain_words();
     check(freq_words == resp_words, "every loop response handed to the counter once, in order");
     repeat (20) @(posedge clk);
