@@ -38,7 +38,8 @@ Message handling
    the selector.
 4. A time message is sampled by the port's tracker (gate SAMPLE with e), and the
    selector is told the port, whether the sample was live, and the message's quality
-   and master identity.
+   and master identity. The update is dropped if the port has become DISABLED while the
+   message was in the servo.
 5. If the port is the current source and the mode is ACQUIRE or TRACK:
 
    * a real step found by the tracker is handled at once: if floor(|e_pbo| / 2^16)
@@ -54,7 +55,8 @@ Message handling
      it, and a run of the lock count moves the mode to TRACK. In TRACK, |u| above the
      unlock threshold adds one to a run and anything else clears it, and a run of the
      unlock count moves the mode to ACQUIRE (lock lost). Counts of 0 and 1 both act on
-     the first qualifying sample. Each of these mode changes is a LOOP_SWITCH to the new
+     the first qualifying sample. The run is cleared on every mode change, so a switchover
+   in ACQUIRE or TRACK keeps it. Each of these mode changes is a LOOP_SWITCH to the new
      gain set right after the update, using this sample's u. In TRACK, the integrator
      after the update is also a holdover sample (sample_valid), except on the update
      that loses the lock, where the memory is cleared instead. Every loop response, of
@@ -100,6 +102,12 @@ then looks again before taking the next message.
      mode becomes ACQUIRE.
    * in ACQUIRE or TRACK (a failover or a revertive switch from A to B):
      PBO = PBO + wrap(m_B - m_A). The mode is unchanged.
+
+   sel.commit is raised in the cycle in which the servo reads the proposal, so the commit
+   always names the port that was read. The servo acts on it only if the selector reports
+   that port as selected in the next cycle. A commit that was not taken (the proposed port
+   failed or was disabled in the commit's cycle) changes nothing in the servo, which then
+   looks at the boundary again.
 
 6. In FREE_RUN, a free-run word that differs from the last one loaded is loaded into the
    integrator as in 3 and handed to the counter.
@@ -209,7 +217,7 @@ dnd_servo_chk). It is bound in the servo's unit testbench (dv/unit/servo, run by
 test), whose loop filter answers with the latencies above; its track test changes Kp during
 updates, so the 14-cycle switch and the 52-cycle message are exercised. A boundary step adds
 17 cycles of normalization, the step handshake, the bus latency and 15 cycles of GATE_ADJUST. A
-build-out takes 20 cycles.
+build-out takes 21 cycles, the first of which checks that the selector took the commit.
 
 Quality
 ~~~~~~~

@@ -42,6 +42,7 @@ module dnd_servo #(
     ST_STEP_EPOCH,
     ST_STEP_PBO,
     ST_ADJUST_WAIT,
+    ST_COMMIT_CHECK,
     ST_MED_A,
     ST_MED_A_TAKE,
     ST_MED_B,
@@ -82,7 +83,6 @@ module dnd_servo #(
   logic src_valid;
   logic [PORT_W-1:0] src_port;
   logic lock_count_en;
-  logic lock_run_clear;
   logic lock_reached;
   logic unlock_reached;
   servo_events_t events;
@@ -104,6 +104,8 @@ module dnd_servo #(
   logic signed [U_W-1:0] u_q;
   logic take_time;
   logic update_tracked;
+  logic update_pulse;
+  logic [PORT_INDEX_W-1:0] update_index;
 
   // Pending work
   logic servo_step_pending;
@@ -193,7 +195,6 @@ module dnd_servo #(
       .unlock_count  (csr.loop_cfg.unlock_count),
       .sample_en     (state == ST_GATE_WAIT),
       .count_en      (lock_count_en),
-      .run_clear     (lock_run_clear),
       .quality_en    (state == ST_GATE_WAIT && gate.resp_valid && msg_is_source),
       .quality       (msg_time.quality),
       .hold_fill     (hold.fill),
@@ -254,9 +255,15 @@ module dnd_servo #(
   // Lock run: counted after an update, cleared on a mode change
   assign lock_count_en = state == ST_LOOP_WAIT && (loop.resp_valid || switch_early) &&
       loop_return == RET_LOCK;
-  assign lock_run_clear = (state == ST_IDLE &&
-      (action == ACT_DISABLE || action == ACT_HOLDOVER || action == ACT_COMMIT)) ||
-      (state == ST_ABS_CMP && abs_return == RET_REAL_STEP);
+
+  // The commit goes out in the cycle we read the proposal, because the selector takes the
+  // proposal of the commit's own cycle and the proposal can change from one cycle to the next.
+  assign sel.commit = state == ST_IDLE && action == ACT_COMMIT;
+
+  // A port disabled while its message was in flight gets no update, because the selector
+  // takes updates only for ports that are not DISABLED in the update's cycle.
+  assign update_index = sel.upd_port[PORT_INDEX_W-1:0];
+  assign sel.upd_valid = update_pulse && sel.state[update_index] != PORT_DISABLED;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -280,8 +287,7 @@ module dnd_servo #(
       loop.req_valid <= 1'b0;
       ctl.freq_valid <= 1'b0;
       ctl.step_valid <= 1'b0;
-      sel.upd_valid <= 1'b0;
-      sel.commit <= 1'b0;
+      update_pulse <= 1'b0;
       sel.deselect <= 1'b0;
       hold.sample_valid <= 1'b0;
       hold.freeze <= 1'b0;
@@ -293,8 +299,7 @@ module dnd_servo #(
       pd.req_valid <= 1'b0;
       gate.req_valid <= 1'b0;
       loop.req_valid <= 1'b0;
-      sel.upd_valid <= 1'b0;
-      sel.commit <= 1'b0;
+      update_pulse <= 1'b0;
       sel.deselect <= 1'b0;
       hold.sample_valid <= 1'b0;
       hold.freeze <= 1'b0;
@@ -351,26 +356,8 @@ module dnd_servo #(
               events.holdover_entry <= 1'b1;
             end
             ACT_COMMIT: begin
-              sel.commit <= 1'b1;
-              events.select_change <= 1'b1;
               new_port <= sel.prop_port;
-              src_valid <= 1'b1;
-              src_port <= sel.prop_port;
-              gate.med_port <= sel.prop_port;
-              if (mode == MODE_FREE_RUN) begin
-                commit_kind <= COMMIT_FIRST;
-                mode <= MODE_ACQUIRE;
-                state <= ST_MED_B;
-              end else if (mode == MODE_HOLDOVER) begin
-                commit_kind <= COMMIT_HOLDOVER;
-                hold.clear <= 1'b1;
-                mode <= MODE_ACQUIRE;
-                state <= ST_MED_B;
-              end else begin
-                commit_kind <= COMMIT_SWITCH;
-                gate.med_port <= src_port;
-                state <= ST_MED_A;
-              end
+              state <= ST_COMMIT_CHECK;
             end
             ACT_FREE_LOAD: begin
               state <= ST_FREE_LO;
@@ -426,7 +413,7 @@ module dnd_servo #(
 
         ST_GATE_WAIT: begin
           if (gate.resp_valid) begin
-            sel.upd_valid <= 1'b1;
+            update_pulse <= 1'b1;
             sel.upd_port <= msg.port;
             sel.upd_live <= gate.resp_live;
             sel.upd_quality <= msg_time.quality;
@@ -617,7 +604,33 @@ module dnd_servo #(
           end
         end
 
-        // Selection commit: read m_A and m_B, then the build-out
+        // Selection commit. A commit the selector did not take leaves the selection as it
+        // was, and we go back to the boundary with nothing changed.
+        ST_COMMIT_CHECK: begin
+          state <= ST_IDLE;
+          if (sel.sel_valid && sel.sel_port == new_port) begin
+            events.select_change <= 1'b1;
+            src_valid <= 1'b1;
+            src_port <= new_port;
+            gate.med_port <= new_port;
+            if (mode == MODE_FREE_RUN) begin
+              commit_kind <= COMMIT_FIRST;
+              mode <= MODE_ACQUIRE;
+              state <= ST_MED_B;
+            end else if (mode == MODE_HOLDOVER) begin
+              commit_kind <= COMMIT_HOLDOVER;
+              hold.clear <= 1'b1;
+              mode <= MODE_ACQUIRE;
+              state <= ST_MED_B;
+            end else begin
+              commit_kind <= COMMIT_SWITCH;
+              gate.med_port <= src_port;
+              state <= ST_MED_A;
+            end
+          end
+        end
+
+        // Read m_A and m_B, then the build-out
         ST_MED_A: begin
           state <= ST_MED_A_TAKE;
         end

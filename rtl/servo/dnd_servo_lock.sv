@@ -17,7 +17,6 @@ module dnd_servo_lock #(
     input logic [LOCK_RUN_W-1:0] unlock_count,
     input logic sample_en,
     input logic count_en,
-    input logic run_clear,
     input logic quality_en,
     input logic [dnd_pkg::QUAL_W-1:0] quality,
     input logic [HOLD_FILL_W-1:0] hold_fill,
@@ -42,6 +41,7 @@ module dnd_servo_lock #(
   localparam logic [HOLD_FILL_W-1:0] RING_MIN = 6'd2;
 
   logic [LOCK_RUN_W-1:0] lock_run;
+  loop_mode_e mode_last;
   logic [QUAL_W-1:0] last_quality;
   logic [DIST_W-1:0] u_mag;
   logic u_far;
@@ -71,11 +71,20 @@ module dnd_servo_lock #(
   assign lock_reached   = below_lock && lock_run + 1'b1 >= lock_count;
   assign unlock_reached = above_unlock && lock_run + 1'b1 >= unlock_count;
 
-  // Run of qualifying updates, cleared when the count is reached
+  // Run of qualifying updates, cleared on a mode change and when the count is reached. A
+  // commit that keeps the mode keeps the run.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mode_last <= MODE_FREE_RUN;
+    end else begin
+      mode_last <= mode;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       lock_run <= '0;
-    end else if (run_clear) begin
+    end else if (mode != mode_last) begin
       lock_run <= '0;
     end else if (count_en && mode == MODE_ACQUIRE) begin
       lock_run <= (below_lock && !lock_reached) ? lock_run + 1'b1 : '0;
