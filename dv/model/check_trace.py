@@ -366,6 +366,10 @@ class Checker:
         servo = self.servo
         servo.state[port] = state
         self.state_since[port] = self.clock
+        if state == m.PORT_DISABLED:
+            # the servo drops the update still owed to a port disabled in the meantime
+            self.expected = [exp for exp in self.expected
+                             if not (exp.kind == "SEL" and exp.fields[:2] == (1, port))]
         if state == m.PORT_QUALIFYING:
             servo.gate.restart(port)
             self.expected.append(m.Expected("GREQ", (m.GATE_RESTART, port, None),
