@@ -1845,6 +1845,11 @@ initial begin
     "revert": test_revert();
     "rollover": test_rollover();
     "restart": test_restart();
+    "value_ticks": test_value_ticks();
+    "value_silent": test_value_silent();
+    "value_flood": test_value_flood();
+    "value_loop": test_value_loop();
+    "value_hold": test_value_hold();
     default: begin
       $display("TEST FAILED");
       $fatal(1, "unknown test %s", name);

@@ -320,5 +320,6 @@ module tb_top #(
   end
 
   `include "dnd_tb_tests.svh"
+  `include "dnd_tb_value_tests.svh"
 
 endmodule
