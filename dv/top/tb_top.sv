@@ -321,5 +321,6 @@ module tb_top #(
 
   `include "dnd_tb_tests.svh"
   `include "dnd_tb_reset_async.svh"
+  `include "dnd_tb_value_tests.svh"
 
 endmodule
