@@ -32,11 +32,14 @@ VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j 2 \
   -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY --coverage-line --coverage-user
 COVERAGE_SUITES ?= $(UNIT_SUITES)
 
-.PHONY: all lint test elab coverage model mutants mutants-table model-selftest synth formal clean
+.PHONY: all lint format-check test elab coverage model mutants mutants-table model-selftest synth formal clean
 
 all: lint test elab
 
-lint:
+# Every RTL file must read as the formatter writes it
+RTL_SOURCES := $(shell cat $(RTL_F))
+
+lint: format-check
 	@set -e; for build in $(BUILDS); do \
 	  case $$build in default) params="";; nodrift) params="$(PARAMS_nodrift)";; noregen) params="$(PARAMS_noregen)";; twoport) params="$(PARAMS_twoport)";; esac; \
 	  echo "lint: $$build (Verilator -Wall)"; \
@@ -44,6 +47,12 @@ lint:
 	  echo "lint: $$build (slang)"; \
 	  $(SLANG_LINT) $${params:+-G $$params} -f $(RTL_F); \
 	done
+
+format-check:
+	@status=0; for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 \
+	    || { echo "format: $$file differs from verible-verilog-format"; status=1; }; \
+	done; exit $$status
 
 test: model-selftest
 	$(PYTHON) dv/scripts/run_tests.py $(SUITES) --sim="$(SIM_CMD)" \

@@ -12,8 +12,6 @@ PNR_BUILD := $(BUILD)/pnr
 PNR_CONFIG := $(abspath pnr/config.mk)
 PNR_SDC := $(abspath pnr/dnd_unit.sdc)
 NUM_CORES ?= 4
-# Every RTL file, so that a change to any unit resynthesizes its harness
-RTL_SOURCES := $(shell cat $(RTL_F))
 
 # Harness and top parameters of a layout
 # A UNIT_BUILD layout synthesizes the harness of UNIT with the top parameters of that
@@ -51,7 +49,7 @@ pnr-report:
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_BUILD)/%/eq.pass
 
-# Synthesis of one harness
+# Synthesis of one harness, again whenever any RTL file changes
 $(PNR_BUILD)/%/synth/netlist.v: $$(call pnr_harness,$$*) $(PNR_SDC) $(RTL_F) $(RTL_SOURCES) | pnr-tools-check
 	rm -rf $(PNR_BUILD)/$*/synth
 	mkdir -p $(PNR_BUILD)/$*/synth
