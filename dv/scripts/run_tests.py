@@ -119,7 +119,7 @@ def source_bytes(filelist):
     return total
 
 
-def verilate(key, top, verilator, build):
+def verilate(key, top, verilator, build, large_opt=None):
     """Builds one simulation binary per suite and parameter set."""
     suite, params = key
     name = build_name(key)
@@ -129,6 +129,9 @@ def verilate(key, top, verilator, build):
     command = verilator + ["-f", f"{suite}/tb.f", "--top-module", top,
                            "-Mdir", str(obj), "-o", "sim"]
     command += ["-G" + param for param in params]
+    if large_opt:
+        command += ["-MAKEFLAGS", f"-f {ROOT / 'dv/scripts/large_files.mk'}",
+                    "-MAKEFLAGS", f"OPT_LARGE={large_opt}"]
     start = time.time()
     result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, errors="replace")
@@ -207,7 +210,8 @@ def submit_runs(pool, runs, args, build):
         groups.setdefault(build_key(run), []).append(run)
     builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
     order = sorted(groups, key=lambda key: -source_bytes(ROOT / key[0] / "tb.f"))
-    builds = [builders.submit(verilate, key, groups[key][0]["top"], verilator, build)
+    builds = [builders.submit(verilate, key, groups[key][0]["top"], verilator, build,
+                              args.large_opt)
               for key in order]
     for done in concurrent.futures.as_completed(builds):
         key, ok, seconds, log, binary = done.result()
@@ -228,6 +232,8 @@ def main():
     parser.add_argument("--sim", help="simulator command line")
     parser.add_argument("--verilator", help="Verilator build command line (Verilator mode)")
     parser.add_argument("--coverage", help="folder for the coverage data of each run")
+    parser.add_argument("--large-opt",
+                        help="compiler optimisation of the large generated files (Verilator)")
     parser.add_argument("--random-init", default="", help="template with {seed} {module}")
     parser.add_argument("--param", default="", help="template with {name} {value}")
     parser.add_argument("--build", default="build/test")
