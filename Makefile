@@ -32,6 +32,10 @@ VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j 2 \
   -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY --coverage-line --coverage-user
 COVERAGE_SUITES ?= $(UNIT_SUITES)
 
+# The generated file that holds a testbench's test program is compiled without optimisation.
+# For the top level it is 10 MB of C++ and the longest compile of make coverage.
+VERILATOR_LARGE_OPT ?= -O0
+
 .PHONY: all lint test elab coverage model mutants mutants-table model-selftest synth formal clean
 
 all: lint test elab
@@ -67,10 +71,12 @@ elab:
 coverage:
 	@rm -rf $(BUILD)/coverage/data; mkdir -p $(BUILD)/coverage; status=0; \
 	$(PYTHON) dv/scripts/run_tests.py $(TOP_SUITES) --list coverage_tests.txt \
-	  --verilator="$(VERILATOR_SIM)" --coverage $(BUILD)/coverage/data \
-	  --build $(BUILD)/coverage --jobs $(JOBS) > $(BUILD)/coverage/top.txt 2>&1 & top=$$!; \
+	  --verilator="$(VERILATOR_SIM)" --large-opt=$(VERILATOR_LARGE_OPT) \
+	  --coverage $(BUILD)/coverage/data --build $(BUILD)/coverage --jobs $(JOBS) \
+	  > $(BUILD)/coverage/top.txt 2>&1 & top=$$!; \
 	$(PYTHON) dv/scripts/run_tests.py $(COVERAGE_SUITES) --verilator="$(VERILATOR_SIM)" \
-	  --coverage $(BUILD)/coverage/data --build $(BUILD)/coverage --jobs $(JOBS) || status=1; \
+	  --large-opt=$(VERILATOR_LARGE_OPT) --coverage $(BUILD)/coverage/data \
+	  --build $(BUILD)/coverage --jobs $(JOBS) || status=1; \
 	wait $$top || status=1; cat $(BUILD)/coverage/top.txt; \
 	$(PYTHON) dv/scripts/coverage.py $(BUILD)/coverage/data \
 	  --report $(BUILD)/coverage/report.txt || status=1; \
