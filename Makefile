@@ -27,8 +27,11 @@ SLANG_LINT := slang --top dnd_top --error-limit=20
 # Verilator build of a testbench for make coverage, one binary per suite and parameter set.
 # The unit testbenches drive some interface fields from more than one process, and the link
 # models of the top level wait for delays computed at run time, so MULTIDRIVEN and ZERODLY
-# are off here. make lint still checks the RTL.
+# are off here. make lint still checks the RTL. Generated functions are split at 1,000
+# statements, because gcc took 161 s at -Os on the unsplit clocked logic of the top level,
+# one function of about 10,000 lines.
 VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j 2 \
+  --output-split 5000 --output-split-cfuncs 1000 \
   -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY --coverage-line --coverage-user
 COVERAGE_SUITES ?= $(UNIT_SUITES)
 
