@@ -27,10 +27,17 @@ SLANG_LINT := slang --top dnd_top --error-limit=20
 # Verilator build of a testbench for make coverage, one binary per suite and parameter set.
 # The unit testbenches drive some interface fields from more than one process, and the link
 # models of the top level wait for delays computed at run time, so MULTIDRIVEN and ZERODLY
-# are off here. make lint still checks the RTL.
+# are off here. make lint still checks the RTL. Generated functions are split at 1,000
+# statements, because gcc took 161 s at -Os on the unsplit clocked logic of the top level,
+# one function of about 10,000 lines.
 VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j 2 \
+  --output-split 5000 --output-split-cfuncs 1000 \
   -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY --coverage-line --coverage-user
 COVERAGE_SUITES ?= $(UNIT_SUITES)
+
+# The generated file that holds a testbench's test program is compiled without optimisation.
+# For the top level it is 10 MB of C++ and the longest compile of make coverage.
+VERILATOR_LARGE_OPT ?= -O0
 
 .PHONY: all lint format-check test elab coverage model mutants mutants-table model-selftest synth formal clean
 
@@ -76,10 +83,12 @@ elab:
 coverage:
 	@rm -rf $(BUILD)/coverage/data; mkdir -p $(BUILD)/coverage; status=0; \
 	$(PYTHON) dv/scripts/run_tests.py $(TOP_SUITES) --list coverage_tests.txt \
-	  --verilator="$(VERILATOR_SIM)" --coverage $(BUILD)/coverage/data \
-	  --build $(BUILD)/coverage --jobs $(JOBS) > $(BUILD)/coverage/top.txt 2>&1 & top=$$!; \
+	  --verilator="$(VERILATOR_SIM)" --large-opt=$(VERILATOR_LARGE_OPT) \
+	  --coverage $(BUILD)/coverage/data --build $(BUILD)/coverage --jobs $(JOBS) \
+	  > $(BUILD)/coverage/top.txt 2>&1 & top=$$!; \
 	$(PYTHON) dv/scripts/run_tests.py $(COVERAGE_SUITES) --verilator="$(VERILATOR_SIM)" \
-	  --coverage $(BUILD)/coverage/data --build $(BUILD)/coverage --jobs $(JOBS) || status=1; \
+	  --large-opt=$(VERILATOR_LARGE_OPT) --coverage $(BUILD)/coverage/data \
+	  --build $(BUILD)/coverage --jobs $(JOBS) || status=1; \
 	wait $$top || status=1; cat $(BUILD)/coverage/top.txt; \
 	$(PYTHON) dv/scripts/coverage.py $(BUILD)/coverage/data \
 	  --report $(BUILD)/coverage/report.txt || status=1; \
