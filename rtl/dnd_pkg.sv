@@ -55,6 +55,28 @@ package dnd_pkg;
   localparam int LEAD_W = 7;
   localparam int RATE_LOG2_W = 5;
 
+  // Configuration fields
+  localparam int PRIORITY_W = 4;
+  localparam int BUCKET_W = 4;
+  localparam int BABBLE_W = 8;
+  localparam int GAIN_MANT_W = 16;
+  localparam int GAIN_SHIFT_W = 6;
+  localparam int LOCK_COUNT_W = 16;
+  localparam int STEP_THR_W = 32;
+  localparam int GATE_K_W = 8;
+  localparam int WARMUP_W = 8;
+  localparam int RUN_LEN_W = 4;
+  localparam int WINDOW_LOG2_W = 5;
+  localparam int DRIFT_W = 32;
+  localparam int SEL_COUNT_W = 8;
+  localparam int SEL_TIMER_W = 16;
+  localparam int INTERVAL_W = 30;
+  localparam int INTERVAL_FRAC_W = 16;
+  localparam int PPS_WIDTH_W = 24;
+
+  // Holdover ring fill, 0 to 32 blocks
+  localparam int HOLD_FILL_W = 6;
+
   typedef enum logic [1:0] {
     MSG_TIME    = 2'd0,
     MSG_SECONDS = 2'd1,
@@ -182,65 +204,65 @@ package dnd_pkg;
 
   // Configuration, per port
   typedef struct packed {
-    logic              enable;
-    logic [CHAN_W-1:0] channel;
-    logic [DIST_W-1:0] rx_latency;
-    logic [DIST_W-1:0] path_delay;
-    logic [3:0]        priority_level;
-    logic [3:0]        bucket_depth;
-    logic [7:0]        babble_clear;
+    logic                  enable;
+    logic [CHAN_W-1:0]     channel;
+    logic [DIST_W-1:0]     rx_latency;
+    logic [DIST_W-1:0]     path_delay;
+    logic [PRIORITY_W-1:0] priority_level;
+    logic [BUCKET_W-1:0]   bucket_depth;
+    logic [BABBLE_W-1:0]   babble_clear;
   } port_cfg_t;
 
   typedef struct packed {
-    logic [15:0] mant;
-    logic [5:0]  shift;
+    logic [GAIN_MANT_W-1:0]  mant;
+    logic [GAIN_SHIFT_W-1:0] shift;
   } gain_t;
 
   typedef struct packed {
-    logic               servo_enable;
-    logic [FREQ_W-1:0]  free_freq;
-    gain_t              kp_acq;
-    gain_t              ki_acq;
-    gain_t              kp_trk;
-    gain_t              ki_trk;
-    logic [CLAMP_W-1:0] clamp;
-    logic [DIST_W-1:0]  lock_thr;
-    logic [15:0]        lock_count;
-    logic [DIST_W-1:0]  unlock_thr;
-    logic [15:0]        unlock_count;
-    logic [31:0]        step_thr;
+    logic                    servo_enable;
+    logic [FREQ_W-1:0]       free_freq;
+    gain_t                   kp_acq;
+    gain_t                   ki_acq;
+    gain_t                   kp_trk;
+    gain_t                   ki_trk;
+    logic [CLAMP_W-1:0]      clamp;
+    logic [DIST_W-1:0]       lock_thr;
+    logic [LOCK_COUNT_W-1:0] lock_count;
+    logic [DIST_W-1:0]       unlock_thr;
+    logic [LOCK_COUNT_W-1:0] unlock_count;
+    logic [STEP_THR_W-1:0]   step_thr;
   } loop_cfg_t;
 
   typedef struct packed {
-    logic [7:0]        k;
-    logic [7:0]        warmup;
-    logic [3:0]        run_len;
-    logic [DIST_W-1:0] floor;
-    logic [DIST_W-1:0] run_tol;
-    logic [DIST_W-1:0] d_init;
+    logic [GATE_K_W-1:0]  k;
+    logic [WARMUP_W-1:0]  warmup;
+    logic [RUN_LEN_W-1:0] run_len;
+    logic [DIST_W-1:0]    floor;
+    logic [DIST_W-1:0]    run_tol;
+    logic [DIST_W-1:0]    d_init;
   } gate_cfg_t;
 
   typedef struct packed {
-    logic [4:0]  window_log2;
-    logic [31:0] max_drift;
+    logic [WINDOW_LOG2_W-1:0] window_log2;
+    logic [DRIFT_W-1:0]       max_drift;
   } hold_cfg_t;
 
   typedef struct packed {
-    logic              revertive;
-    logic [7:0]        qualify_count;
-    logic [7:0]        loss_count;
-    logic [QUAL_W-1:0] accept_quality;
-    logic [QUAL_W-1:0] hysteresis;
-    logic [15:0]       hold_off;
-    logic [15:0]       wait_restore;
+    logic                   revertive;
+    logic [SEL_COUNT_W-1:0] qualify_count;
+    logic [SEL_COUNT_W-1:0] loss_count;
+    logic [QUAL_W-1:0]      accept_quality;
+    logic [QUAL_W-1:0]      hysteresis;
+    logic [SEL_TIMER_W-1:0] hold_off;
+    logic [SEL_TIMER_W-1:0] wait_restore;
   } sel_cfg_t;
 
   typedef struct packed {
-    logic [29:0]            upd_interval;
-    logic [15:0]            upd_interval_frac;
-    logic [23:0]            pps_width;
-    logic [NS_W-1:0]        tick_period;
-    logic [RATE_LOG2_W-1:0] regen_rate_log2;
+    logic [INTERVAL_W-1:0]      upd_interval;
+    logic [INTERVAL_FRAC_W-1:0] upd_interval_frac;
+    logic [PPS_WIDTH_W-1:0]     pps_width;
+    logic [NS_W-1:0]            tick_period;
+    logic [RATE_LOG2_W-1:0]     regen_rate_log2;
   } tick_cfg_t;
 
   typedef struct packed {

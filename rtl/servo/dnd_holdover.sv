@@ -26,7 +26,7 @@ module dnd_holdover #(
   localparam int COUNT_W = 16;
   localparam int RING_DEPTH = 32;
   localparam int RING_ADDR_W = 5;
-  localparam int FILL_W = 6;
+  localparam int FILL_W = HOLD_FILL_W;
   localparam int BLOCK_LOG2_W = 4;
   localparam int BLOCK_TICK_W = 15;
   localparam int MULT_W = 21;

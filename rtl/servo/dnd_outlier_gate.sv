@@ -55,11 +55,22 @@ module dnd_outlier_gate #(
   logic [PORT_INDEX_W-1:0] med_index;
   logic signed [OFS_W-1:0] issue_value;
 
+  // Pipeline stages
+  localparam int STAGE_READ = 1;
+  localparam int STAGE_DIFF = 2;
+  localparam int STAGE_BORROW = 3;
+  localparam int STAGE_WRAP = 4;
+  localparam int STAGE_MAGNITUDE = 5;
+  localparam int STAGE_JUDGE = 6;
+  localparam int STAGE_STEP_LOW = 7;
+  localparam int STAGE_STEP_HIGH = 8;
+  localparam int STAGE_RECORD = 9;
+  localparam int STAGES = STAGE_RECORD;
+
   // Pipeline valids, SAMPLE and ADJUST
-  localparam int STAGES = 9;
-  logic [STAGES:1] sample_valid;
-  logic [4:1] adjust_valid;
-  logic [4:1] adjust_last;
+  logic [STAGES:STAGE_READ] sample_valid;
+  logic [STAGE_WRAP:STAGE_READ] adjust_valid;
+  logic [STAGE_WRAP:STAGE_READ] adjust_last;
 
   // Stage 1, record read
   logic [PORT_INDEX_W-1:0] port1;
@@ -149,16 +160,16 @@ module dnd_outlier_gate #(
   logic [PORT_INDEX_W-1:0] port9;
 
   // Values that ride along unchanged from stage 1 to stage 8
-  logic [PORT_INDEX_W-1:0] port_pipe[2:8];
-  logic signed [OFS_W-1:0] value_pipe[2:8];
-  logic signed [OFS_W-1:0] median_pipe[2:8];
-  logic signed [OFS_W-1:0] anchor_pipe[2:8];
-  logic [DIST_W-1:0] dev_pipe[2:8];
-  logic [WARM_W-1:0] warm_pipe[2:8];
-  logic [RUN_W-1:0] run_pipe[2:8];
-  logic miss_pipe[2:8];
-  logic start_pipe[2:8];
-  logic warmup_pipe[2:8];
+  logic [PORT_INDEX_W-1:0] port_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
+  logic signed [OFS_W-1:0] value_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
+  logic signed [OFS_W-1:0] median_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
+  logic signed [OFS_W-1:0] anchor_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
+  logic [DIST_W-1:0] dev_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
+  logic [WARM_W-1:0] warm_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
+  logic [RUN_W-1:0] run_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
+  logic miss_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
+  logic start_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
+  logic warmup_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
 
   logic signed [OFS_W-1:0] quarter_r;
   logic [DIST_W-1:0] dev_floor;
@@ -228,9 +239,9 @@ module dnd_outlier_gate #(
       adjust_valid <= '0;
       adjust_last  <= '0;
     end else begin
-      sample_valid <= {sample_valid[STAGES-1:1], issue_valid && !issue_adjust};
-      adjust_valid <= {adjust_valid[3:1], issue_valid && issue_adjust};
-      adjust_last  <= {adjust_last[3:1], issue_last};
+      sample_valid <= {sample_valid[STAGES-1:STAGE_READ], issue_valid && !issue_adjust};
+      adjust_valid <= {adjust_valid[STAGE_WRAP-1:STAGE_READ], issue_valid && issue_adjust};
+      adjust_last  <= {adjust_last[STAGE_WRAP-1:STAGE_READ], issue_last};
     end
   end
 
@@ -248,7 +259,7 @@ module dnd_outlier_gate #(
 
   // Stage 2: SAMPLE forms e - m and e - anchor, ADJUST forms m - delta and anchor - delta
   always_ff @(posedge clk) begin
-    if (adjust_valid[1]) begin
+    if (adjust_valid[STAGE_READ]) begin
       x_lo2 <= LO_SUM_W'(median1[SEG_W-1:0]) - LO_SUM_W'(value1[SEG_W-1:0]);
       x_hi2 <= hi_ext(median1) - hi_ext(value1);
       y_lo2 <= LO_SUM_W'(anchor1[SEG_W-1:0]) - LO_SUM_W'(value1[SEG_W-1:0]);
@@ -290,42 +301,42 @@ module dnd_outlier_gate #(
     b5 <= abs_sat(y4);
     b_far5 <= beyond_dist(y4);
     r_neg5 <= x4[OFS_W-1];
-    wm_lo5 <= LO_SUM_W'(median_pipe[4][SEG_W-1:0]) + LO_SUM_W'(quarter_r[SEG_W-1:0]);
-    wm_hi5 <= hi_ext(median_pipe[4]) + hi_ext(quarter_r);
+    wm_lo5 <= LO_SUM_W'(median_pipe[STAGE_WRAP][SEG_W-1:0]) + LO_SUM_W'(quarter_r[SEG_W-1:0]);
+    wm_hi5 <= hi_ext(median_pipe[STAGE_WRAP]) + hi_ext(quarter_r);
     thr5 <= thr4;
   end
 
   // Stage 6: judge, median step s = min(a, max(d >> 3, 1))
-  assign dev_eighth = dev_pipe[5] >> MED_SHIFT;
+  assign dev_eighth = dev_pipe[STAGE_MAGNITUDE] >> MED_SHIFT;
   assign dev_floor  = (dev_eighth == '0) ? DIST_ONE : dev_eighth;
 
   always_ff @(posedge clk) begin
     reject6 <= a5 > thr5;
     join6   <= !b_far5 && b5 <= csr.gate_cfg.run_tol;
     step6   <= (a5 < dev_floor) ? a5 : dev_floor;
-    a_gt_d6 <= a5 > dev_pipe[5];
-    a_lt_d6 <= a5 < dev_pipe[5];
-    diff6   <= DIFF_W'(a5) - DIFF_W'(dev_pipe[5]);
+    a_gt_d6 <= a5 > dev_pipe[STAGE_MAGNITUDE];
+    a_lt_d6 <= a5 < dev_pipe[STAGE_MAGNITUDE];
+    diff6   <= DIFF_W'(a5) - DIFF_W'(dev_pipe[STAGE_MAGNITUDE]);
     wm_lo6  <= wm_lo5[SEG_W-1:0];
     wm_hi6  <= wm_hi5 + WIDE_HI_W'(wm_lo5[SEG_W]);
     r_neg6  <= r_neg5;
   end
 
   // Stage 7: median step low segment, deviation candidates
-  assign dev_sixteenth = dev_pipe[6] >> DEV_SHIFT;
+  assign dev_sixteenth = dev_pipe[STAGE_JUDGE] >> DEV_SHIFT;
 
   always_ff @(posedge clk) begin
     if (r_neg6) begin
-      ms_lo7 <= LO_SUM_W'(median_pipe[6][SEG_W-1:0]) - LO_SUM_W'(step6[SEG_W-1:0]);
-      ms_hi7 <= hi_ext(median_pipe[6]) - WIDE_HI_W'(step6[DIST_W-1:SEG_W]);
+      ms_lo7 <= LO_SUM_W'(median_pipe[STAGE_JUDGE][SEG_W-1:0]) - LO_SUM_W'(step6[SEG_W-1:0]);
+      ms_hi7 <= hi_ext(median_pipe[STAGE_JUDGE]) - WIDE_HI_W'(step6[DIST_W-1:SEG_W]);
     end else begin
-      ms_lo7 <= LO_SUM_W'(median_pipe[6][SEG_W-1:0]) + LO_SUM_W'(step6[SEG_W-1:0]);
-      ms_hi7 <= hi_ext(median_pipe[6]) + WIDE_HI_W'(step6[DIST_W-1:SEG_W]);
+      ms_lo7 <= LO_SUM_W'(median_pipe[STAGE_JUDGE][SEG_W-1:0]) + LO_SUM_W'(step6[SEG_W-1:0]);
+      ms_hi7 <= hi_ext(median_pipe[STAGE_JUDGE]) + WIDE_HI_W'(step6[DIST_W-1:SEG_W]);
     end
-    dev_up7 <= (DIST_W + 1)'(dev_pipe[6]) +
+    dev_up7 <= (DIST_W + 1)'(dev_pipe[STAGE_JUDGE]) +
         (DIST_W + 1)'((dev_sixteenth == '0) ? DIST_ONE : dev_sixteenth);
-    dev_down7 <= dev_pipe[6] - dev_sixteenth;
-    dev_warm7 <= DNEXT_W'(dev_pipe[6]) + DNEXT_W'(diff6 >>> WARM_SHIFT);
+    dev_down7 <= dev_pipe[STAGE_JUDGE] - dev_sixteenth;
+    dev_warm7 <= DNEXT_W'(dev_pipe[STAGE_JUDGE]) + DNEXT_W'(diff6 >>> WARM_SHIFT);
     wm7 <= {wrap_hi(wm_hi6), wm_lo6};
     reject7 <= reject6;
     join7 <= join6;
@@ -347,7 +358,7 @@ module dnd_outlier_gate #(
     end else if (a_lt_d7) begin
       dev_judge8 <= dev_down7;
     end else begin
-      dev_judge8 <= dev_pipe[7];
+      dev_judge8 <= dev_pipe[STAGE_STEP_LOW];
     end
     if (dev_warm7 < DNEXT_W'(1)) begin
       dev_warm8 <= DIST_ONE;
@@ -363,21 +374,21 @@ module dnd_outlier_gate #(
 
   // Stage 9: runs of rejected samples and the final record
   assign d_init_held = (csr.gate_cfg.d_init == '0) ? DIST_ONE : csr.gate_cfg.d_init;
-  assign run_plus = (RUN_W + 1)'(run_pipe[8]) + 1'b1;
+  assign run_plus = (RUN_W + 1)'(run_pipe[STAGE_STEP_HIGH]) + 1'b1;
   assign run_hits_len = run_plus >= (RUN_W + 1)'(csr.gate_cfg.run_len);
-  assign joins_run = reject8 && run_pipe[8] != '0 && join8;
-  assign new_anchor = reject8 && (run_pipe[8] == '0 ||
-      (!join8 && (run_pipe[8] < RUN_W'(2) || miss_pipe[8])));
-  assign is_start8 = start_pipe[8];
-  assign is_warmup8 = warmup_pipe[8];
+  assign joins_run = reject8 && run_pipe[STAGE_STEP_HIGH] != '0 && join8;
+  assign new_anchor = reject8 && (run_pipe[STAGE_STEP_HIGH] == '0 ||
+      (!join8 && (run_pipe[STAGE_STEP_HIGH] < RUN_W'(2) || miss_pipe[STAGE_STEP_HIGH])));
+  assign is_start8 = start_pipe[STAGE_STEP_HIGH];
+  assign is_warmup8 = warmup_pipe[STAGE_STEP_HIGH];
 
   always_ff @(posedge clk) begin
-    port9 <= port_pipe[8];
-    anchor9 <= anchor_pipe[8];
+    port9 <= port_pipe[STAGE_STEP_HIGH];
+    anchor9 <= anchor_pipe[STAGE_STEP_HIGH];
     real_step9 <= 1'b0;
-    warm9 <= (warm_pipe[8] == WARM_MAX) ? WARM_MAX : warm_pipe[8] + 1'b1;
+    warm9 <= (warm_pipe[STAGE_STEP_HIGH] == WARM_MAX) ? WARM_MAX : warm_pipe[STAGE_STEP_HIGH] + 1'b1;
     if (is_start8) begin
-      median9 <= value_pipe[8];
+      median9 <= value_pipe[STAGE_STEP_HIGH];
       dev9 <= d_init_held;
       run9 <= '0;
       miss9 <= 1'b0;
@@ -395,13 +406,13 @@ module dnd_outlier_gate #(
       dev9 <= dev_judge8;
       accept9 <= !reject8;
       live9 <= !reject8 || joins_run;
-      run9 <= run_pipe[8];
-      miss9 <= miss_pipe[8];
+      run9 <= run_pipe[STAGE_STEP_HIGH];
+      miss9 <= miss_pipe[STAGE_STEP_HIGH];
       if (!reject8) begin
         run9  <= '0;
         miss9 <= 1'b0;
       end else if (joins_run && run_hits_len) begin
-        median9 <= value_pipe[8];
+        median9 <= value_pipe[STAGE_STEP_HIGH];
         dev9 <= d_init_held;
         warm9 <= WARM_W'(1);
         run9 <= '0;
@@ -411,7 +422,7 @@ module dnd_outlier_gate #(
         run9  <= run_plus[RUN_W-1:0];
         miss9 <= 1'b0;
       end else if (new_anchor) begin
-        anchor9 <= value_pipe[8];
+        anchor9 <= value_pipe[STAGE_STEP_HIGH];
         run9 <= RUN_W'(1);
         miss9 <= 1'b0;
       end else begin
@@ -422,17 +433,17 @@ module dnd_outlier_gate #(
 
   // Values carried along the pipeline
   always_ff @(posedge clk) begin
-    port_pipe[2] <= port1;
-    value_pipe[2] <= value1;
-    median_pipe[2] <= median1;
-    anchor_pipe[2] <= anchor1;
-    dev_pipe[2] <= dev1;
-    warm_pipe[2] <= warm1;
-    run_pipe[2] <= run1;
-    miss_pipe[2] <= miss1;
-    start_pipe[2] <= warm1 == '0;
-    warmup_pipe[2] <= warm1 != '0 && warm1 < csr.gate_cfg.warmup;
-    for (int stage = 3; stage <= 8; stage++) begin
+    port_pipe[STAGE_DIFF] <= port1;
+    value_pipe[STAGE_DIFF] <= value1;
+    median_pipe[STAGE_DIFF] <= median1;
+    anchor_pipe[STAGE_DIFF] <= anchor1;
+    dev_pipe[STAGE_DIFF] <= dev1;
+    warm_pipe[STAGE_DIFF] <= warm1;
+    run_pipe[STAGE_DIFF] <= run1;
+    miss_pipe[STAGE_DIFF] <= miss1;
+    start_pipe[STAGE_DIFF] <= warm1 == '0;
+    warmup_pipe[STAGE_DIFF] <= warm1 != '0 && warm1 < csr.gate_cfg.warmup;
+    for (int stage = STAGE_BORROW; stage <= STAGE_STEP_HIGH; stage++) begin
       port_pipe[stage] <= port_pipe[stage-1];
       value_pipe[stage] <= value_pipe[stage-1];
       median_pipe[stage] <= median_pipe[stage-1];
@@ -448,10 +459,10 @@ module dnd_outlier_gate #(
 
   // Record write-back: ADJUST from stage 4, SAMPLE from stage 9
   always_ff @(posedge clk) begin
-    if (adjust_valid[4]) begin
-      median_rec[port_pipe[4]] <= x4;
-      anchor_rec[port_pipe[4]] <= y4;
-    end else if (sample_valid[9]) begin
+    if (adjust_valid[STAGE_WRAP]) begin
+      median_rec[port_pipe[STAGE_WRAP]] <= x4;
+      anchor_rec[port_pipe[STAGE_WRAP]] <= y4;
+    end else if (sample_valid[STAGE_RECORD]) begin
       median_rec[port9] <= median9;
       anchor_rec[port9] <= anchor9;
       dev_rec[port9] <= dev9;
@@ -469,7 +480,7 @@ module dnd_outlier_gate #(
       warm_rec[req_index] <= '0;
       run_rec[req_index]  <= '0;
       miss_rec[req_index] <= 1'b0;
-    end else if (sample_valid[9]) begin
+    end else if (sample_valid[STAGE_RECORD]) begin
       warm_rec[port9] <= warm9;
       run_rec[port9]  <= run9;
       miss_rec[port9] <= miss9;
@@ -481,14 +492,14 @@ module dnd_outlier_gate #(
     if (rst) begin
       gate.resp_valid <= 1'b0;
     end else begin
-      gate.resp_valid <= (gate.req_valid && gate.req_op == GATE_RESTART) || sample_valid[9] || (adjust_valid[4] && adjust_last[4]);
+      gate.resp_valid <= (gate.req_valid && gate.req_op == GATE_RESTART) || sample_valid[STAGE_RECORD] || (adjust_valid[STAGE_WRAP] && adjust_last[STAGE_WRAP]);
     end
   end
 
   always_ff @(posedge clk) begin
-    gate.resp_accept <= sample_valid[9] && accept9;
-    gate.resp_live <= sample_valid[9] && live9;
-    gate.resp_real_step <= sample_valid[9] && real_step9;
+    gate.resp_accept <= sample_valid[STAGE_RECORD] && accept9;
+    gate.resp_live <= sample_valid[STAGE_RECORD] && live9;
+    gate.resp_real_step <= sample_valid[STAGE_RECORD] && real_step9;
   end
 
   // Median port for build-out and the seconds check
