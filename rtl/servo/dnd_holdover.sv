@@ -573,7 +573,11 @@ module dnd_holdover #(
         end
 
         // Block mean
-        ENG_BLK_ABS:  if (op_last) state_q <= ENG_BLK_DIV;
+        ENG_BLK_ABS: begin
+          if (op_last) begin
+            state_q <= ENG_BLK_DIV;
+          end
+        end
         ENG_BLK_DIV: begin
           div_started_q <= 1'b1;
           if (div_done) begin
@@ -582,7 +586,11 @@ module dnd_holdover #(
             state_q       <= ENG_BLK_SIGN;
           end
         end
-        ENG_BLK_SIGN: if (op_last) state_q <= ENG_RING_READ;
+        ENG_BLK_SIGN: begin
+          if (op_last) begin
+            state_q <= ENG_RING_READ;
+          end
+        end
 
         // Oldest block leaves a full ring
         ENG_RING_READ: begin
@@ -599,9 +607,21 @@ module dnd_holdover #(
           f_old_q <= WIDE_W'($signed(ring_rdata));
           state_q <= DRIFT_EN ? ENG_DROP_KF : ENG_DROP_F;
         end
-        ENG_DROP_KF: if (op_last) state_q <= ENG_DROP_KF_OLD;
-        ENG_DROP_KF_OLD: if (op_last) state_q <= ENG_DROP_F;
-        ENG_DROP_F: if (op_last) state_q <= DRIFT_EN ? ENG_ADD_KF : ENG_ADD_F;
+        ENG_DROP_KF: begin
+          if (op_last) begin
+            state_q <= ENG_DROP_KF_OLD;
+          end
+        end
+        ENG_DROP_KF_OLD: begin
+          if (op_last) begin
+            state_q <= ENG_DROP_F;
+          end
+        end
+        ENG_DROP_F: begin
+          if (op_last) begin
+            state_q <= DRIFT_EN ? ENG_ADD_KF : ENG_ADD_F;
+          end
+        end
 
         // New block enters
         ENG_ADD_KF: begin
@@ -620,7 +640,11 @@ module dnd_holdover #(
         end
 
         // Window mean
-        ENG_FIT_ABS: if (op_last) state_q <= ENG_FIT_DIV;
+        ENG_FIT_ABS: begin
+          if (op_last) begin
+            state_q <= ENG_FIT_DIV;
+          end
+        end
         ENG_FIT_DIV: begin
           div_started_q <= 1'b1;
           if (div_done) begin
@@ -665,18 +689,34 @@ module dnd_holdover #(
             state_q       <= ENG_FIT_SLOPE;
           end
         end
-        ENG_FIT_SLOPE: if (op_last) state_q <= ENG_IDLE;
+        ENG_FIT_SLOPE: begin
+          if (op_last) begin
+            state_q <= ENG_IDLE;
+          end
+        end
 
         // First estimate
-        ENG_FRZ_ABS:  if (op_last) state_q <= ENG_FRZ_CAP;
-        ENG_FRZ_CAP:  if (op_last) state_q <= ENG_FRZ_LIMIT;
+        ENG_FRZ_ABS: begin
+          if (op_last) begin
+            state_q <= ENG_FRZ_CAP;
+          end
+        end
+        ENG_FRZ_CAP: begin
+          if (op_last) begin
+            state_q <= ENG_FRZ_LIMIT;
+          end
+        end
         ENG_FRZ_LIMIT: begin
           if (!mcand_q[WIDE_W-1]) begin
             acc_q <= cap;
           end
           state_q <= ENG_FRZ_SIGN;
         end
-        ENG_FRZ_SIGN: if (op_last) state_q <= ENG_FRZ_LOAD;
+        ENG_FRZ_SIGN: begin
+          if (op_last) begin
+            state_q <= ENG_FRZ_LOAD;
+          end
+        end
         ENG_FRZ_LOAD: begin
           mcand_q <= slope_hold_q;
           acc_q <= '0;
@@ -690,10 +730,18 @@ module dnd_holdover #(
             state_q <= ENG_FRZ_EST;
           end
         end
-        ENG_FRZ_EST:  if (op_last) state_q <= ENG_SATURATE;
+        ENG_FRZ_EST: begin
+          if (op_last) begin
+            state_q <= ENG_SATURATE;
+          end
+        end
 
         // Extrapolation
-        ENG_TICK_ADD: if (op_last) state_q <= ENG_SATURATE;
+        ENG_TICK_ADD: begin
+          if (op_last) begin
+            state_q <= ENG_SATURATE;
+          end
+        end
         ENG_SATURATE: begin
           est_q          <= est_saturated;
           hold.est       <= est_saturated[INTEG_W-1:0];
@@ -701,7 +749,7 @@ module dnd_holdover #(
           est_ready_q    <= 1'b1;
           state_q        <= ENG_IDLE;
         end
-        default:      state_q <= ENG_IDLE;
+        default: state_q <= ENG_IDLE;
       endcase
     end
   end

@@ -495,22 +495,38 @@ module dnd_loop_filter (
     if (busy_q) begin
       unique case (op_q)
         LOOP_LOAD: begin
-          if (step_q == LD_ADD_INTEG) add_lo_source = ADD_INTEG;
-          if (step_q == LD_INTEG_TOP) add_hi_source = ADD_INTEG;
+          if (step_q == LD_ADD_INTEG) begin
+            add_lo_source = ADD_INTEG;
+          end
+          if (step_q == LD_INTEG_TOP) begin
+            add_hi_source = ADD_INTEG;
+          end
         end
         LOOP_SWITCH: begin
-          if (step_q == SW_ADD_PROP) add_lo_source = ADD_PROP;
-          if (step_q == SW_PROP_TOP) add_hi_source = ADD_PROP;
-          if (step_q == SW_ADD_INTEG) add_lo_source = ADD_INTEG;
-          if (step_q == SW_INTEG_TOP) add_hi_source = ADD_INTEG;
+          if (step_q == SW_ADD_PROP) begin
+            add_lo_source = ADD_PROP;
+          end
+          if (step_q == SW_PROP_TOP) begin
+            add_hi_source = ADD_PROP;
+          end
+          if (step_q == SW_ADD_INTEG) begin
+            add_lo_source = ADD_INTEG;
+          end
+          if (step_q == SW_INTEG_TOP) begin
+            add_hi_source = ADD_INTEG;
+          end
         end
         default: begin
-          if (step_q == UPD_ADD_INTEG) add_lo_source = ADD_INTEG;
+          if (step_q == UPD_ADD_INTEG) begin
+            add_lo_source = ADD_INTEG;
+          end
           if (step_q == UPD_ADD_PROP) begin
             add_hi_source = ADD_INTEG;
             add_lo_source = ADD_PROP;
           end
-          if (step_q == UPD_PROP_TOP) add_hi_source = ADD_PROP;
+          if (step_q == UPD_PROP_TOP) begin
+            add_hi_source = ADD_PROP;
+          end
         end
       endcase
     end
