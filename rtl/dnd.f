@@ -1,5 +1,6 @@
 rtl/dnd_pkg.sv
 rtl/servo/dnd_offset_pkg.sv
+rtl/servo/dnd_holdover_pkg.sv
 rtl/if/dnd_time_bus_if.sv
 rtl/if/dnd_counter_ctl_if.sv
 rtl/if/dnd_lock_if.sv
@@ -27,6 +28,7 @@ rtl/servo/dnd_phase_detector.sv
 rtl/servo/dnd_outlier_gate.sv
 rtl/servo/dnd_loop_filter.sv
 rtl/servo/dnd_divider.sv
+rtl/servo/dnd_holdover_decode.sv
 rtl/servo/dnd_holdover_block.sv
 rtl/servo/dnd_holdover.sv
 rtl/servo/dnd_source_select.sv

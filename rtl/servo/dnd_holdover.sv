@@ -15,6 +15,7 @@ module dnd_holdover #(
 );
 
   import dnd_pkg::*;
+  import dnd_holdover_pkg::*;
 
   localparam int LIMB_W = 32;
   localparam int LIMBS = 3;
@@ -37,7 +38,6 @@ module dnd_holdover #(
   localparam int WINDOW_MAX_LOG2 = 20;
   localparam int DRIFT_FRAC_SHIFT = 16;
   localparam int DEN_W = 13;
-  localparam int SOURCE_W = 4;
 
   // Least-squares denominator n(n^2 - 1)/6, a constant table indexed by the fill. We size
   // it to every fill code to keep the index in range. Codes above the ring depth never
@@ -56,67 +56,6 @@ module dnd_holdover #(
   endfunction
 
   localparam den_table_t FIT_DEN = fit_den_table();
-
-  typedef enum logic [4:0] {
-    ENG_IDLE,
-    ENG_BLK_ABS,
-    ENG_BLK_DIV,
-    ENG_BLK_SIGN,
-    ENG_RING_READ,
-    ENG_RING_WAIT,
-    ENG_DROP_KF,
-    ENG_DROP_KF_OLD,
-    ENG_DROP_F,
-    ENG_ADD_KF,
-    ENG_ADD_F,
-    ENG_FIT_ABS,
-    ENG_FIT_DIV,
-    ENG_FIT_MEAN,
-    ENG_FIT_DOUBLE,
-    ENG_FIT_MUL,
-    ENG_FIT_T_ABS,
-    ENG_FIT_T_DIV,
-    ENG_FIT_SLOPE,
-    ENG_FRZ_ABS,
-    ENG_FRZ_CAP,
-    ENG_FRZ_LIMIT,
-    ENG_FRZ_SIGN,
-    ENG_FRZ_LOAD,
-    ENG_FRZ_MUL,
-    ENG_FRZ_EST,
-    ENG_TICK_ADD,
-    ENG_SATURATE
-  } engine_e;
-
-  typedef enum logic [SOURCE_W-1:0] {
-    SRC_ZERO,
-    SRC_ACC,
-    SRC_ACC_HALF,
-    SRC_MCAND,
-    SRC_SUM_F,
-    SRC_SUM_KF,
-    SRC_MEAN,
-    SRC_SLOPE,
-    SRC_STEP,
-    SRC_EST,
-    SRC_BLOCK,
-    SRC_F_NEW,
-    SRC_F_OLD,
-    SRC_CAP
-  } source_e;
-
-  typedef enum logic [3:0] {
-    DST_NONE,
-    DST_ACC,
-    DST_MCAND,
-    DST_SUM_F,
-    DST_SUM_KF,
-    DST_MEAN,
-    DST_SLOPE,
-    DST_SLOPE_HOLD,
-    DST_EST,
-    DST_F_NEW
-  } dest_e;
 
   // Configuration
   logic        [BLOCK_LOG2_W-1:0]             block_log2_q;
@@ -255,119 +194,20 @@ module dnd_holdover #(
   );
 
   // Operation decode
-  always_comb begin
-    alu_state = 1'b1;
-    mul_state = 1'b0;
-    src_a     = SRC_ZERO;
-    src_b     = SRC_ZERO;
-    dst       = DST_NONE;
-    subtract  = 1'b0;
-    unique case (state_q)
-      ENG_BLK_ABS: begin
-        src_b    = SRC_BLOCK;
-        dst      = DST_ACC;
-        subtract = block_sum[WIDE_W-1];
-      end
-      ENG_BLK_SIGN: begin
-        src_b    = SRC_ACC;
-        dst      = DST_F_NEW;
-        subtract = block_sum[WIDE_W-1];
-      end
-      ENG_DROP_KF: begin
-        src_a    = SRC_SUM_KF;
-        src_b    = SRC_SUM_F;
-        dst      = DST_SUM_KF;
-        subtract = 1'b1;
-      end
-      ENG_DROP_KF_OLD: begin
-        src_a = SRC_SUM_KF;
-        src_b = SRC_F_OLD;
-        dst   = DST_SUM_KF;
-      end
-      ENG_DROP_F: begin
-        src_a    = SRC_SUM_F;
-        src_b    = SRC_F_OLD;
-        dst      = DST_SUM_F;
-        subtract = 1'b1;
-      end
-      ENG_ADD_KF: begin
-        src_a     = SRC_SUM_KF;
-        src_b     = SRC_MCAND;
-        dst       = DST_SUM_KF;
-        mul_state = 1'b1;
-      end
-      ENG_ADD_F: begin
-        src_a = SRC_SUM_F;
-        src_b = SRC_F_NEW;
-        dst   = DST_SUM_F;
-      end
-      ENG_FIT_ABS: begin
-        src_b    = SRC_SUM_F;
-        dst      = DST_ACC;
-        subtract = sum_f_q[WIDE_W-1];
-      end
-      ENG_FIT_MEAN: begin
-        src_b    = SRC_ACC;
-        dst      = DST_MEAN;
-        subtract = sum_f_q[WIDE_W-1];
-      end
-      ENG_FIT_DOUBLE: begin
-        src_a = SRC_SUM_KF;
-        src_b = SRC_SUM_KF;
-        dst   = DST_ACC;
-      end
-      ENG_FIT_MUL: begin
-        src_a     = SRC_ACC;
-        src_b     = SRC_MCAND;
-        dst       = DST_ACC;
-        subtract  = 1'b1;
-        mul_state = 1'b1;
-      end
-      ENG_FIT_T_ABS: begin
-        src_b    = SRC_ACC;
-        dst      = DST_ACC;
-        subtract = acc_q[WIDE_W-1];
-      end
-      ENG_FIT_SLOPE: begin
-        src_b    = SRC_ACC;
-        dst      = DST_SLOPE;
-        subtract = negate_q;
-      end
-      ENG_FRZ_ABS: begin
-        src_b    = SRC_SLOPE;
-        dst      = DST_ACC;
-        subtract = slope_q[WIDE_W-1];
-      end
-      ENG_FRZ_CAP: begin
-        src_a    = SRC_ACC;
-        src_b    = SRC_CAP;
-        dst      = DST_MCAND;
-        subtract = 1'b1;
-      end
-      ENG_FRZ_SIGN: begin
-        src_b    = SRC_ACC;
-        dst      = DST_SLOPE_HOLD;
-        subtract = slope_q[WIDE_W-1];
-      end
-      ENG_FRZ_MUL: begin
-        src_a     = SRC_ACC;
-        src_b     = SRC_MCAND;
-        dst       = DST_ACC;
-        mul_state = 1'b1;
-      end
-      ENG_FRZ_EST: begin
-        src_a = SRC_MEAN;
-        src_b = SRC_ACC_HALF;
-        dst   = DST_EST;
-      end
-      ENG_TICK_ADD: begin
-        src_a = SRC_EST;
-        src_b = SRC_STEP;
-        dst   = DST_EST;
-      end
-      default: alu_state = 1'b0;
-    endcase
-  end
+  dnd_holdover_decode u_decode (
+      .state         (state_q),
+      .block_negative(block_sum[WIDE_W-1]),
+      .sum_f_negative(sum_f_q[WIDE_W-1]),
+      .acc_negative  (acc_q[WIDE_W-1]),
+      .slope_negative(slope_q[WIDE_W-1]),
+      .negate        (negate_q),
+      .alu_state     (alu_state),
+      .mul_state     (mul_state),
+      .src_a         (src_a),
+      .src_b         (src_b),
+      .dst           (dst),
+      .subtract      (subtract)
+  );
 
   // Operand limbs
   assign step_blocked = slope_hold_q[WIDE_W-1] ? tick_clamp_lo_q : tick_clamp_hi_q;
