@@ -52,16 +52,16 @@ module dnd_merge_queue
     logic [STAMP_W-1:0] stamp;
   } contender_t;
 
-  // Stamp b is strictly older than stamp a, modulo 2^STAMP_W
-  function automatic logic strictly_older(input logic [STAMP_W-1:0] a, input logic [STAMP_W-1:0] b);
+  // Stamp a is strictly older than stamp b, modulo 2^STAMP_W
+  function automatic logic older_than(input logic [STAMP_W-1:0] a, input logic [STAMP_W-1:0] b);
     logic [STAMP_W-1:0] difference;
-    difference = b - a;
+    difference = a - b;
     return difference[STAMP_W-1];
   endfunction
 
   // b wins only when strictly older, so the lower port keeps a tie
   function automatic contender_t older(input contender_t a, input contender_t b);
-    if (b.valid && (!a.valid || strictly_older(a.stamp, b.stamp))) begin
+    if (b.valid && (!a.valid || older_than(b.stamp, a.stamp))) begin
       return b;
     end
     return a;
@@ -190,10 +190,10 @@ module dnd_merge_queue
         for (int other = 0; other < GROUP; other++) begin
           if (other < index) begin
             wins[index] &= !member[other].valid ||
-                strictly_older(member[other].stamp, member[index].stamp);
+                older_than(member[index].stamp, member[other].stamp);
           end else if (other > index) begin
             wins[index] &= !member[other].valid ||
-                !strictly_older(member[index].stamp, member[other].stamp);
+                !older_than(member[other].stamp, member[index].stamp);
           end
         end
       end

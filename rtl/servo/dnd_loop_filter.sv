@@ -172,8 +172,8 @@ module dnd_loop_filter (
   logic        [        SEG_W:0]              freq_lo_sum;
   logic        [        SEG_W:0]              over_lo_sum;
   logic        [        SEG_W:0]              under_lo_sum;
-  logic        [     FREQ_W-1:0]              freq_hi_q;
-  logic        [     FREQ_W-1:0]              freq_lo_q;
+  logic        [     FREQ_W-1:0]              clamp_up_word_q;
+  logic        [     FREQ_W-1:0]              clamp_down_word_q;
   logic                                       clamp_up_carry_q;
   logic                                       clamp_down_carry_q;
   logic        [        SEG_W:0]              clamp_up_sum;
@@ -582,12 +582,12 @@ module dnd_loop_filter (
   assign clamp_down_sum = {1'b0, FREQ_NOM[SEG_W-1:0]} + {1'b0, ~SEG_W'(clamp_q)} + (SEG_W + 1)'(1);
 
   always_ff @(posedge clk) begin
-    freq_hi_q[SEG_W-1:0] <= clamp_up_sum[SEG_W-1:0];
-    freq_lo_q[SEG_W-1:0] <= clamp_down_sum[SEG_W-1:0];
+    clamp_up_word_q[SEG_W-1:0] <= clamp_up_sum[SEG_W-1:0];
+    clamp_down_word_q[SEG_W-1:0] <= clamp_down_sum[SEG_W-1:0];
     clamp_up_carry_q <= clamp_up_sum[SEG_W];
     clamp_down_carry_q <= clamp_down_sum[SEG_W];
-    freq_hi_q[FREQ_W-1:SEG_W] <= FREQ_NOM[FREQ_W-1:SEG_W] + FREQ_TOP_W'(clamp_up_carry_q);
-    freq_lo_q[FREQ_W-1:SEG_W] <= FREQ_NOM[FREQ_W-1:SEG_W] + {FREQ_TOP_W{1'b1}} +
+    clamp_up_word_q[FREQ_W-1:SEG_W] <= FREQ_NOM[FREQ_W-1:SEG_W] + FREQ_TOP_W'(clamp_up_carry_q);
+    clamp_down_word_q[FREQ_W-1:SEG_W] <= FREQ_NOM[FREQ_W-1:SEG_W] + {FREQ_TOP_W{1'b1}} +
         FREQ_TOP_W'(clamp_down_carry_q);
   end
 
@@ -608,7 +608,7 @@ module dnd_loop_filter (
         loop.resp_clamp_hi <= hit_hi;
         loop.resp_clamp_lo <= hit_lo;
       end
-      loop.resp_freq <= hit_hi ? freq_hi_q : hit_lo ? freq_lo_q : total_freq_q;
+      loop.resp_freq <= hit_hi ? clamp_up_word_q : hit_lo ? clamp_down_word_q : total_freq_q;
     end
   end
 

@@ -1,8 +1,8 @@
 // Outlier gate. We keep one tracker record per port (median, anchor, deviation and the
-// run, miss and warm-up state) and run each SAMPLE through a ten-stage pipeline that
-// reads the record, judges the sample and writes the record back. GATE_ADJUST streams
-// every port's record through the first four stages, and GATE_RESTART only clears the
-// control state, so it is answered on the next cycle.
+// run, miss and warm-up state) and run each SAMPLE, after its issue cycle, through a
+// nine-stage pipeline that reads the record, judges the sample and writes the record
+// back. GATE_ADJUST streams every port's record through the first four stages, and
+// GATE_RESTART only clears the control state, so it is answered on the next cycle.
 module dnd_outlier_gate #(
     parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
 ) (
