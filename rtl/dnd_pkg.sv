@@ -59,8 +59,8 @@ package dnd_pkg;
   localparam int PRIORITY_W = 4;
   localparam int BUCKET_W = 4;
   localparam int BABBLE_W = 8;
-  localparam int GAIN_MANT_W = 16;
-  localparam int GAIN_SHIFT_W = 6;
+  localparam int GAIN_MANTISSA_W = 16;
+  localparam int GAIN_SHIFT_AMOUNT_W = 6;
   localparam int LOCK_COUNT_W = 16;
   localparam int STEP_THR_W = 32;
   localparam int GATE_K_W = 8;
@@ -214,8 +214,8 @@ package dnd_pkg;
   } port_cfg_t;
 
   typedef struct packed {
-    logic [GAIN_MANT_W-1:0]  mant;
-    logic [GAIN_SHIFT_W-1:0] shift;
+    logic [GAIN_MANTISSA_W-1:0]     mant;
+    logic [GAIN_SHIFT_AMOUNT_W-1:0] shift;
   } gain_t;
 
   typedef struct packed {
