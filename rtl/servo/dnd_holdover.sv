@@ -15,6 +15,7 @@ module dnd_holdover #(
 );
 
   import dnd_pkg::*;
+  import dnd_holdover_pkg::*;
 
   localparam int LIMB_W = 32;
   localparam int LIMBS = 3;
@@ -26,7 +27,7 @@ module dnd_holdover #(
   localparam int COUNT_W = 16;
   localparam int RING_DEPTH = 32;
   localparam int RING_ADDR_W = 5;
-  localparam int FILL_W = 6;
+  localparam int FILL_W = HOLD_FILL_W;
   localparam int BLOCK_LOG2_W = 4;
   localparam int BLOCK_TICK_W = 15;
   localparam int MULT_W = 21;
@@ -37,7 +38,6 @@ module dnd_holdover #(
   localparam int WINDOW_MAX_LOG2 = 20;
   localparam int DRIFT_FRAC_SHIFT = 16;
   localparam int DEN_W = 13;
-  localparam int SOURCE_W = 4;
 
   // Least-squares denominator n(n^2 - 1)/6, a constant table indexed by the fill. We size
   // it to every fill code to keep the index in range. Codes above the ring depth never
@@ -56,67 +56,6 @@ module dnd_holdover #(
   endfunction
 
   localparam den_table_t FIT_DEN = fit_den_table();
-
-  typedef enum logic [4:0] {
-    ENG_IDLE,
-    ENG_BLK_ABS,
-    ENG_BLK_DIV,
-    ENG_BLK_SIGN,
-    ENG_RING_READ,
-    ENG_RING_WAIT,
-    ENG_DROP_KF,
-    ENG_DROP_KF_OLD,
-    ENG_DROP_F,
-    ENG_ADD_KF,
-    ENG_ADD_F,
-    ENG_FIT_ABS,
-    ENG_FIT_DIV,
-    ENG_FIT_MEAN,
-    ENG_FIT_DOUBLE,
-    ENG_FIT_MUL,
-    ENG_FIT_T_ABS,
-    ENG_FIT_T_DIV,
-    ENG_FIT_SLOPE,
-    ENG_FRZ_ABS,
-    ENG_FRZ_CAP,
-    ENG_FRZ_LIMIT,
-    ENG_FRZ_SIGN,
-    ENG_FRZ_LOAD,
-    ENG_FRZ_MUL,
-    ENG_FRZ_EST,
-    ENG_TICK_ADD,
-    ENG_SATURATE
-  } engine_e;
-
-  typedef enum logic [SOURCE_W-1:0] {
-    SRC_ZERO,
-    SRC_ACC,
-    SRC_ACC_HALF,
-    SRC_MCAND,
-    SRC_SUM_F,
-    SRC_SUM_KF,
-    SRC_MEAN,
-    SRC_SLOPE,
-    SRC_STEP,
-    SRC_EST,
-    SRC_BLOCK,
-    SRC_F_NEW,
-    SRC_F_OLD,
-    SRC_CAP
-  } source_e;
-
-  typedef enum logic [3:0] {
-    DST_NONE,
-    DST_ACC,
-    DST_MCAND,
-    DST_SUM_F,
-    DST_SUM_KF,
-    DST_MEAN,
-    DST_SLOPE,
-    DST_SLOPE_HOLD,
-    DST_EST,
-    DST_F_NEW
-  } dest_e;
 
   // Configuration
   logic        [BLOCK_LOG2_W-1:0]             block_log2_q;
@@ -255,119 +194,20 @@ module dnd_holdover #(
   );
 
   // Operation decode
-  always_comb begin
-    alu_state = 1'b1;
-    mul_state = 1'b0;
-    src_a     = SRC_ZERO;
-    src_b     = SRC_ZERO;
-    dst       = DST_NONE;
-    subtract  = 1'b0;
-    unique case (state_q)
-      ENG_BLK_ABS: begin
-        src_b    = SRC_BLOCK;
-        dst      = DST_ACC;
-        subtract = block_sum[WIDE_W-1];
-      end
-      ENG_BLK_SIGN: begin
-        src_b    = SRC_ACC;
-        dst      = DST_F_NEW;
-        subtract = block_sum[WIDE_W-1];
-      end
-      ENG_DROP_KF: begin
-        src_a    = SRC_SUM_KF;
-        src_b    = SRC_SUM_F;
-        dst      = DST_SUM_KF;
-        subtract = 1'b1;
-      end
-      ENG_DROP_KF_OLD: begin
-        src_a = SRC_SUM_KF;
-        src_b = SRC_F_OLD;
-        dst   = DST_SUM_KF;
-      end
-      ENG_DROP_F: begin
-        src_a    = SRC_SUM_F;
-        src_b    = SRC_F_OLD;
-        dst      = DST_SUM_F;
-        subtract = 1'b1;
-      end
-      ENG_ADD_KF: begin
-        src_a     = SRC_SUM_KF;
-        src_b     = SRC_MCAND;
-        dst       = DST_SUM_KF;
-        mul_state = 1'b1;
-      end
-      ENG_ADD_F: begin
-        src_a = SRC_SUM_F;
-        src_b = SRC_F_NEW;
-        dst   = DST_SUM_F;
-      end
-      ENG_FIT_ABS: begin
-        src_b    = SRC_SUM_F;
-        dst      = DST_ACC;
-        subtract = sum_f_q[WIDE_W-1];
-      end
-      ENG_FIT_MEAN: begin
-        src_b    = SRC_ACC;
-        dst      = DST_MEAN;
-        subtract = sum_f_q[WIDE_W-1];
-      end
-      ENG_FIT_DOUBLE: begin
-        src_a = SRC_SUM_KF;
-        src_b = SRC_SUM_KF;
-        dst   = DST_ACC;
-      end
-      ENG_FIT_MUL: begin
-        src_a     = SRC_ACC;
-        src_b     = SRC_MCAND;
-        dst       = DST_ACC;
-        subtract  = 1'b1;
-        mul_state = 1'b1;
-      end
-      ENG_FIT_T_ABS: begin
-        src_b    = SRC_ACC;
-        dst      = DST_ACC;
-        subtract = acc_q[WIDE_W-1];
-      end
-      ENG_FIT_SLOPE: begin
-        src_b    = SRC_ACC;
-        dst      = DST_SLOPE;
-        subtract = negate_q;
-      end
-      ENG_FRZ_ABS: begin
-        src_b    = SRC_SLOPE;
-        dst      = DST_ACC;
-        subtract = slope_q[WIDE_W-1];
-      end
-      ENG_FRZ_CAP: begin
-        src_a    = SRC_ACC;
-        src_b    = SRC_CAP;
-        dst      = DST_MCAND;
-        subtract = 1'b1;
-      end
-      ENG_FRZ_SIGN: begin
-        src_b    = SRC_ACC;
-        dst      = DST_SLOPE_HOLD;
-        subtract = slope_q[WIDE_W-1];
-      end
-      ENG_FRZ_MUL: begin
-        src_a     = SRC_ACC;
-        src_b     = SRC_MCAND;
-        dst       = DST_ACC;
-        mul_state = 1'b1;
-      end
-      ENG_FRZ_EST: begin
-        src_a = SRC_MEAN;
-        src_b = SRC_ACC_HALF;
-        dst   = DST_EST;
-      end
-      ENG_TICK_ADD: begin
-        src_a = SRC_EST;
-        src_b = SRC_STEP;
-        dst   = DST_EST;
-      end
-      default: alu_state = 1'b0;
-    endcase
-  end
+  dnd_holdover_decode u_decode (
+      .state         (state_q),
+      .block_negative(block_sum[WIDE_W-1]),
+      .sum_f_negative(sum_f_q[WIDE_W-1]),
+      .acc_negative  (acc_q[WIDE_W-1]),
+      .slope_negative(slope_q[WIDE_W-1]),
+      .negate        (negate_q),
+      .alu_state     (alu_state),
+      .mul_state     (mul_state),
+      .src_a         (src_a),
+      .src_b         (src_b),
+      .dst           (dst),
+      .subtract      (subtract)
+  );
 
   // Operand limbs
   assign step_blocked = slope_hold_q[WIDE_W-1] ? tick_clamp_lo_q : tick_clamp_hi_q;
@@ -573,7 +413,11 @@ module dnd_holdover #(
         end
 
         // Block mean
-        ENG_BLK_ABS:  if (op_last) state_q <= ENG_BLK_DIV;
+        ENG_BLK_ABS: begin
+          if (op_last) begin
+            state_q <= ENG_BLK_DIV;
+          end
+        end
         ENG_BLK_DIV: begin
           div_started_q <= 1'b1;
           if (div_done) begin
@@ -582,7 +426,11 @@ module dnd_holdover #(
             state_q       <= ENG_BLK_SIGN;
           end
         end
-        ENG_BLK_SIGN: if (op_last) state_q <= ENG_RING_READ;
+        ENG_BLK_SIGN: begin
+          if (op_last) begin
+            state_q <= ENG_RING_READ;
+          end
+        end
 
         // Oldest block leaves a full ring
         ENG_RING_READ: begin
@@ -599,9 +447,21 @@ module dnd_holdover #(
           f_old_q <= WIDE_W'($signed(ring_rdata));
           state_q <= DRIFT_EN ? ENG_DROP_KF : ENG_DROP_F;
         end
-        ENG_DROP_KF: if (op_last) state_q <= ENG_DROP_KF_OLD;
-        ENG_DROP_KF_OLD: if (op_last) state_q <= ENG_DROP_F;
-        ENG_DROP_F: if (op_last) state_q <= DRIFT_EN ? ENG_ADD_KF : ENG_ADD_F;
+        ENG_DROP_KF: begin
+          if (op_last) begin
+            state_q <= ENG_DROP_KF_OLD;
+          end
+        end
+        ENG_DROP_KF_OLD: begin
+          if (op_last) begin
+            state_q <= ENG_DROP_F;
+          end
+        end
+        ENG_DROP_F: begin
+          if (op_last) begin
+            state_q <= DRIFT_EN ? ENG_ADD_KF : ENG_ADD_F;
+          end
+        end
 
         // New block enters
         ENG_ADD_KF: begin
@@ -620,7 +480,11 @@ module dnd_holdover #(
         end
 
         // Window mean
-        ENG_FIT_ABS: if (op_last) state_q <= ENG_FIT_DIV;
+        ENG_FIT_ABS: begin
+          if (op_last) begin
+            state_q <= ENG_FIT_DIV;
+          end
+        end
         ENG_FIT_DIV: begin
           div_started_q <= 1'b1;
           if (div_done) begin
@@ -665,18 +529,34 @@ module dnd_holdover #(
             state_q       <= ENG_FIT_SLOPE;
           end
         end
-        ENG_FIT_SLOPE: if (op_last) state_q <= ENG_IDLE;
+        ENG_FIT_SLOPE: begin
+          if (op_last) begin
+            state_q <= ENG_IDLE;
+          end
+        end
 
         // First estimate
-        ENG_FRZ_ABS:  if (op_last) state_q <= ENG_FRZ_CAP;
-        ENG_FRZ_CAP:  if (op_last) state_q <= ENG_FRZ_LIMIT;
+        ENG_FRZ_ABS: begin
+          if (op_last) begin
+            state_q <= ENG_FRZ_CAP;
+          end
+        end
+        ENG_FRZ_CAP: begin
+          if (op_last) begin
+            state_q <= ENG_FRZ_LIMIT;
+          end
+        end
         ENG_FRZ_LIMIT: begin
           if (!mcand_q[WIDE_W-1]) begin
             acc_q <= cap;
           end
           state_q <= ENG_FRZ_SIGN;
         end
-        ENG_FRZ_SIGN: if (op_last) state_q <= ENG_FRZ_LOAD;
+        ENG_FRZ_SIGN: begin
+          if (op_last) begin
+            state_q <= ENG_FRZ_LOAD;
+          end
+        end
         ENG_FRZ_LOAD: begin
           mcand_q <= slope_hold_q;
           acc_q <= '0;
@@ -690,10 +570,18 @@ module dnd_holdover #(
             state_q <= ENG_FRZ_EST;
           end
         end
-        ENG_FRZ_EST:  if (op_last) state_q <= ENG_SATURATE;
+        ENG_FRZ_EST: begin
+          if (op_last) begin
+            state_q <= ENG_SATURATE;
+          end
+        end
 
         // Extrapolation
-        ENG_TICK_ADD: if (op_last) state_q <= ENG_SATURATE;
+        ENG_TICK_ADD: begin
+          if (op_last) begin
+            state_q <= ENG_SATURATE;
+          end
+        end
         ENG_SATURATE: begin
           est_q          <= est_saturated;
           hold.est       <= est_saturated[INTEG_W-1:0];
@@ -701,7 +589,7 @@ module dnd_holdover #(
           est_ready_q    <= 1'b1;
           state_q        <= ENG_IDLE;
         end
-        default:      state_q <= ENG_IDLE;
+        default: state_q <= ENG_IDLE;
       endcase
     end
   end
