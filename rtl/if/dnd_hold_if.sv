@@ -2,17 +2,17 @@
 interface dnd_hold_if;
   import dnd_pkg::*;
 
-  logic                      record;
-  logic                      sample_valid;
-  logic signed [INTEG_W-1:0] sample;
-  logic                      freeze;
-  logic                      clear;
-  logic                      clamp_hi;
-  logic                      clamp_lo;
+  logic                          record;
+  logic                          sample_valid;
+  logic signed [    INTEG_W-1:0] sample;
+  logic                          freeze;
+  logic                          clear;
+  logic                          clamp_hi;
+  logic                          clamp_lo;
 
-  logic                      est_valid;
-  logic signed [INTEG_W-1:0] est;
-  logic        [        5:0] fill;
+  logic                          est_valid;
+  logic signed [    INTEG_W-1:0] est;
+  logic        [HOLD_FILL_W-1:0] fill;
 
   modport servo(
       output record, sample_valid, sample, freeze, clear, clamp_hi, clamp_lo,

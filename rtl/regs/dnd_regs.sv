@@ -55,8 +55,8 @@ module dnd_regs
   localparam int FREQ_HI_W = FREQ_W - DATA_W;
   localparam int FRAC_HI_W = FRAC_W - DATA_W;
   localparam int SEC_HI_W = SEC_W - DATA_W;
-  localparam int GAIN_SHIFT_W = 6;
-  localparam int GAIN_MANT_W = 16;
+  localparam int GAIN_SHIFT_W = GAIN_SHIFT_AMOUNT_W;
+  localparam int GAIN_MANT_W = GAIN_MANTISSA_W;
 
   typedef struct packed {
     logic [DATA_W-3:0] reserved;

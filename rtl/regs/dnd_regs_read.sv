@@ -50,7 +50,7 @@ module dnd_regs_read
   localparam int FRAC_HI_W = FRAC_W - DATA_W;
   localparam int FREQ_HI_W = FREQ_W - DATA_W;
   localparam int PBO_SEC_HI_W = PBO_SEC_W - DATA_W;
-  localparam int FILL_W = 6;
+  localparam int FILL_W = HOLD_FILL_W;
   localparam int COUNTERS = counter_total(NUM_PORTS);
 
   typedef struct packed {

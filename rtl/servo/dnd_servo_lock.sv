@@ -5,7 +5,7 @@
 // quality of the source and the holdover ring fill.
 module dnd_servo_lock #(
     parameter int LOCK_RUN_W  = 16,
-    parameter int HOLD_FILL_W = 6
+    parameter int HOLD_FILL_W = dnd_pkg::HOLD_FILL_W
 ) (
     input logic clk,
     input logic rst,
