@@ -24,11 +24,16 @@ module tb_top #(
 
   // Clock, cycle count and reset
   logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  logic   rst_n = 1'b1;
   longint cycle = 0;
   longint cycle_limit = 1_000_000;
 
   always #HALF_PERIOD clk = ~clk;
+
+  // rst_n falls at time zero in the NBA region, once every process waits on its event
+  // control, so the synchronizer clears before the first clock edge even when the logic
+  // starts from random values. Starting low would give it no edge to see.
+  initial rst_n <= 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
