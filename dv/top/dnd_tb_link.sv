@@ -112,13 +112,20 @@ module dnd_tb_link #(
     real draw = uniform(0.0, 100.0);
     real extra = uniform(-cfg.jitter_ns, cfg.jitter_ns);
     bit error = 1'b0;
+    bit delayed = 1'b0;
 
     cfg.seq_next = (seq + 1) % 1024;
     payload = time_payload(ns, grid_sec, seq, cfg.identity, cfg.quality);
     cfg.sent_time++;
-    if (draw < cfg.delay_pct) begin
-      extra += uniform(cfg.delay_min_ns, cfg.delay_max_ns);
-      cfg.delayed++;
+    if (cfg.on_time_next > 0) begin
+      cfg.on_time_next--;
+    end else if (draw < cfg.delay_pct) begin
+      // A message drawn for delay past the run limit leaves on time
+      if (cfg.delay_run_limit == 0 || cfg.delay_run < cfg.delay_run_limit) begin
+        extra += uniform(cfg.delay_min_ns, cfg.delay_max_ns);
+        cfg.delayed++;
+        delayed = 1'b1;
+      end
     end else if (draw < cfg.delay_pct + cfg.error_pct) begin
       error = 1'b1;
       cfg.errored++;
@@ -129,6 +136,7 @@ module dnd_tb_link #(
       payload[7:0] ^= 8'(1 << draw_range(0, 7));
       cfg.bad_checks++;
     end
+    cfg.delay_run = delayed ? cfg.delay_run + 1 : 0;
     place(cfg, payload, next_launch, extra, error);
 
     if (grid_index == 0 && cfg.seconds_enable) begin

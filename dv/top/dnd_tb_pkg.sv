@@ -178,6 +178,10 @@ package dnd_tb_pkg;
     real         delay_pct         = 0.0;
     real         delay_min_ns      = 300.0;
     real         delay_max_ns      = 4000.0;
+    // Longest run of delayed time messages, 0 for no limit
+    int          delay_run_limit   = 0;
+    // Time messages still to leave with no fault
+    int          on_time_next      = 0;
     real         error_pct         = 0.0;
     real         duplicate_pct     = 0.0;
     real         bad_check_pct     = 0.0;
@@ -193,6 +197,7 @@ package dnd_tb_pkg;
     int          sent_other        = 0;
     int          sent_babble       = 0;
     int          delayed           = 0;
+    int          delay_run         = 0;
     int          errored           = 0;
     int          duplicated        = 0;
     int          bad_checks        = 0;

@@ -704,14 +704,19 @@ task automatic test_holdover();
   finish_test();
 endtask
 
-// A real master step of 5 us inside a burst of retry-delayed messages
+// A real master step of 5 us inside a burst of retry-delayed messages. Port 0 must not
+// be declared lost on the way, so the burst is shaped by the gate and loss rules below.
 task automatic test_step_burst();
   bit locked;
   bit reached;
   real before_ps;
   real after_ps;
+  int sent;
+  int burst_sent;
+  int burst_delayed;
   logic [31:0] steps_before;
   logic [31:0] steps_after;
+  logic [31:0] data;
   cycle_limit = 50_000_000;
   apply_reset(8);
   start_master(0, START_SEC, START_NS, 40.0, 0.0, 1);
@@ -723,30 +728,58 @@ task automatic test_step_burst();
   if (!locked) give_up("step_burst: no lock on port 0");
   wait_ticks(SETTLE_UPDATES / 2);
   reg_read(REG_CNT_REAL_STEP, steps_before);
+  reg_read(port_reg(0, REG_CNT_FAILURES), data);
+
+  // Delayed messages never come back to back. A delay of 300 to 4000 ns puts a message
+  // outside the 50 ns run tolerance of an on-time anchor, and on-time messages stay
+  // within 16 ns of each other (8 ns jitter). A lone delayed message is then the only
+  // sample in a row that is not live: before the step it is rejected between accepted
+  // ones, and after it, in a run of two or more, it sets the miss flag and the next
+  // on-time message joins. Live samples are therefore at most two update intervals
+  // apart, so at most three ticks pass without one and LOSS (4) is never reached.
+  links[0].delay_run_limit = 1;
 
   // A few delayed messages are outliers and move nothing
   links[0].delay_pct = 5.0;
   check_te_span(256, TRACK_LIMIT_PS, "delayed messages before the step");
   mean_te(32, before_ps);
 
-  // The master steps by 5 us in the middle of a burst with 40% of its messages delayed
-  links[0].delay_pct = 40.0;
+  // The master steps by 5 us in the middle of a burst with 40% of its messages delayed.
+  // Because a delayed message is always followed by an on-time one, a chance of 2/3
+  // after an on-time message gives that share.
+  burst_sent = links[0].sent_time;
+  burst_delayed = links[0].delayed;
+  links[0].delay_pct = 200.0 / 3.0;
   wait_ticks(6);
+
+  // A miss restarts a run of fewer than two members, so the message before the step and
+  // the two after it leave on time. The first message after the step anchors the run
+  // and the second joins it, which keeps the gap between live samples at two intervals.
+  links[0].on_time_next = 3;
+  sent = links[0].sent_time;
+  while (links[0].sent_time == sent) @(posedge clk);
   links[0].master.step(real'(cycle), 5000.0);
+
+  // The re-centred tracker accepts its next 15 samples (WARMUP 16), so the delayed
+  // messages of the 10 updates after ACQUIRE are live and cannot start a second run
   wait_mode(MODE_ACQUIRE, 32, reached);
   wait_ticks(10);
   links[0].delay_pct = 0.0;
+  burst_sent = links[0].sent_time - burst_sent;
+  burst_delayed = links[0].delayed - burst_delayed;
   wait_mode(MODE_TRACK, 2000, reached);
   if (!reached) give_up("step_burst: no lock after the step");
   wait_ticks(SETTLE_UPDATES / 2);
   mean_te(32, after_ps);
   reg_read(REG_CNT_REAL_STEP, steps_after);
+  $display("step_burst: %0d of %0d messages of the burst delayed", burst_delayed, burst_sent);
   $display("step_burst: time error %.3f ns before, %.3f ns after, %0d real steps",
            before_ps / 1000.0, after_ps / 1000.0, steps_after - steps_before);
   check(steps_after - steps_before == 1, $sformatf(
         "step_burst: %0d real steps, 1 expected", steps_after - steps_before));
   check(after_ps <= 20_000.0 && after_ps >= -20_000.0, $sformatf(
         "step_burst: time error %.3f ns after the step", after_ps / 1000.0));
+  expect_reg(port_reg(0, REG_CNT_FAILURES), 0, '1, "step_burst: port 0 failures");
   finish_test();
 endtask
 
