@@ -732,11 +732,12 @@ task automatic test_step_burst();
 
   // Delayed messages never come back to back. A delay of 300 to 4000 ns puts a message
   // outside the 50 ns run tolerance of an on-time anchor, and on-time messages stay
-  // within 16 ns of each other (8 ns jitter). A lone delayed message is then the only
-  // sample in a row that is not live: before the step it is rejected between accepted
-  // ones, and after it, in a run of two or more, it sets the miss flag and the next
-  // on-time message joins. Live samples are therefore at most two update intervals
-  // apart, so at most three ticks pass without one and LOSS (4) is never reached.
+  // within 18 ns of each other (8 ns jitter and a cycle of strobe rounding). A lone
+  // delayed message is then the only sample in a row that is not live: before the step
+  // it is rejected between accepted ones, and after it, in a run of two or more, it sets
+  // the miss flag and the next on-time message joins. Live samples are therefore at most
+  // two update intervals apart, so at most three ticks pass without one and LOSS (4) is
+  // never reached.
   links[0].delay_run_limit = 1;
 
   // A few delayed messages are outliers and move nothing
