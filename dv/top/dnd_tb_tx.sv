@@ -210,7 +210,9 @@ module dnd_tb_tx #(
     end
     tx_commit <= next_commit;
     tx_refuse <= next_refuse;
-    valid_before = tx_valid;
+
+    // tx_valid can be unknown before the first clock edge, and no offer is open in reset
+    valid_before = rst_n && tx_valid;
   endfunction
 
 endmodule
