@@ -754,9 +754,11 @@ task automatic test_step_burst();
   wait_ticks(6);
 
   // A miss restarts a run of fewer than two members, so the message before the step and
-  // the two after it leave on time. The first message after the step anchors the run
-  // and the second joins it, which keeps the gap between live samples at two intervals.
-  links[0].on_time_next = 3;
+  // the first two stepped ones leave on time: the first anchors the run and the second
+  // joins it, which keeps the gap between live samples at two intervals. The message
+  // planned next after the step still launches at the cycle the master had planned
+  // before it, so it reads as unstepped and is the fourth one kept on time.
+  links[0].on_time_next = 4;
   sent = links[0].sent_time;
   while (links[0].sent_time == sent) @(posedge clk);
   links[0].master.step(real'(cycle), 5000.0);
