@@ -114,15 +114,17 @@ module dnd_tb_trace #(
     end
   end
 
-  // Every signal is sampled in the middle of its cycle
+  // Every signal is sampled in the middle of its cycle. A reset starts a new trace at the
+  // first falling edge with rst_n low, which for a one-cycle reset comes before the rising
+  // edge that stops the sampling.
   always @(negedge clk) begin
-    if (!running) begin
-      if (!rst_n && lines > 0) begin
+    if (!rst_n) begin
+      if (lines > 0) begin
         open_trace();
         lines = 0;
         kinds.delete();
       end
-    end else begin
+    end else if (running) begin
       sample ();
     end
   end
