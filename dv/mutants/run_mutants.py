@@ -75,8 +75,19 @@ def rtl_files(base):
     return files
 
 
-def write_proof(row, copy, args):
-    """Writes the equivalence job of one row: the shell around the unit, original against mutant."""
+def proof_jobs(row, copy):
+    """The row's proof of the original against the mutant, and, where its [script] rewrites
+    both designs, the check of that rewrite against each design on its own."""
+    jobs = [(row["id"], None, ROOT, copy)]
+    check = HERE / "eqy" / f"{row['id']}.rewrite.eqy"
+    if check.exists():
+        jobs += [(f"{row['id']}.original", check, ROOT, ROOT),
+                 (f"{row['id']}.mutant", check, copy, copy)]
+    return jobs
+
+
+def write_proof(row, name, check, gold, gate, args):
+    """Writes one equivalence job of a row: the shell around the unit on each side, then its proof."""
     proof = HERE / "eqy" / f"{row['id']}.eqy"
     module = Path(row["file"]).stem
     shell = HERE / "eqy" / f"eq_{module.removeprefix('dnd_')}.sv"
@@ -86,9 +97,9 @@ def write_proof(row, copy, args):
 
     work = (ROOT / args.build / "eqy").resolve()
     work.mkdir(parents=True, exist_ok=True)
-    job = work / f"{row['id']}.eqy"
+    job = work / f"{name}.eqy"
     text = []
-    for side, base in (("gold", ROOT), ("gate", copy)):
+    for side, base in (("gold", gold), ("gate", gate)):
         sources = " ".join(os.path.relpath(path, work) for path in rtl_files(base) + [shell])
         text += [f"[{side}]",
                  "plugin -i slang",
@@ -102,7 +113,14 @@ def write_proof(row, copy, args):
                  "setundef -zero -init",
                  "opt_clean",
                  ""]
-    text.append(proof.read_text())
+    if check is None:
+        text.append(proof.read_text())
+    else:
+        # the check takes the rewrite from the proof, so the two cannot drift apart
+        script = re.search(r"^\[script\]\n.*?(?=^\[|\Z)", proof.read_text(), re.M | re.S)
+        if script is None:
+            return None, f"no [script] section in {proof.relative_to(ROOT)}"
+        text += [check.read_text(), script.group(0)]
     job.write_text("\n".join(text))
     return job, ""
 
@@ -119,24 +137,25 @@ def stop_session(leader):
 
 
 def prove(row, copy, args):
-    job, error = write_proof(row, copy, args)
-    if job is None:
-        return "PROOF ERROR", error
     if shutil.which("eqy") is None:
         return "PROOF ERROR", "eqy is not on PATH"
-    shutil.rmtree(job.parent / row["id"], ignore_errors=True)
-    command = ["eqy", "-f", job.name, "-d", row["id"], "-j", "1"]
-    process = subprocess.Popen(command, cwd=job.parent, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=args.proof_timeout)
-    except subprocess.TimeoutExpired:
-        stop_session(process.pid)
-        output, _ = process.communicate()
-        return "NOT PROVED (time-out)", output
-    if process.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", output):
-        return "PROVED", output
-    return "NOT PROVED", output
+    for name, check, gold, gate in proof_jobs(row, copy):
+        job, error = write_proof(row, name, check, gold, gate, args)
+        if job is None:
+            return "PROOF ERROR", error
+        shutil.rmtree(job.parent / name, ignore_errors=True)
+        command = ["eqy", "-f", job.name, "-d", name, "-j", "1"]
+        process = subprocess.Popen(command, cwd=job.parent, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, start_new_session=True)
+        try:
+            output, _ = process.communicate(timeout=args.proof_timeout)
+        except subprocess.TimeoutExpired:
+            stop_session(process.pid)
+            output, _ = process.communicate()
+            return f"NOT PROVED ({name} time-out)", output
+        if process.returncode != 0 or not re.search(r"DONE \(PASS, rc=0\)", output):
+            return f"NOT PROVED ({name})", output
+    return "PROVED", ""
 
 
 def simulate(row, copy, args):

@@ -23,7 +23,9 @@
 # the multiplier pipeline, and the rest of the unit. The comparisons that read pa_mag_q
 # while idle (the switch sums and the P terms of the test sums) are left unmatched.
 #
-# make mutants MUTANTS_FLAGS="--prove M01" passes in about 90 s of wall time.
+# This job passes in about 90 s of wall time. M01.rewrite.eqy checks the rewrite
+# against each design, with UNCUT defined in gold so that both registers are read
+# directly. That check has not decided for the product, so M01 is not in proved.txt.
 [script]
 expose -cut w:u_dut.product_q w:u_dut.pa_mag_q
 expose w:u_dut.busy_q w:u_dut.step_q w:u_dut.op_q w:u_dut.mul_a_q w:u_dut.mul_b_q
@@ -96,10 +98,15 @@ module eq_loop_filter (
     cut_product_q <= mask_a * mask_b;
   end
 
-  assign product_used = used_q ? cut_product_q : product_raw;
-
   wire [40:0] pa_masked = busy ? pa_raw : 41'd0;
+
+`ifdef UNCUT
+  assign product_used = product_raw;
+  assign pa_read = pa_raw;
+`else
+  assign product_used = used_q ? cut_product_q : product_raw;
   assign pa_read = busy ? pa_masked : pa_raw;
+`endif
 endmodule
 EOT
 hierarchy -top eq_loop_filter

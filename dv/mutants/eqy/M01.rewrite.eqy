@@ -1,0 +1,31 @@
+# Checks the rewrite in the [script] of M01.eqy against each design on its own. Gold
+# defines UNCUT, so it reads product_q and pa_mag_q directly, and gate is the same design
+# after the rewrite. The unit's own product_q is left unmatched, so the product partition
+# holds the register and the cut copy together, and the rest is collected into one
+# partition that reads the product at its cut point.
+#
+# The product partition has not decided. PDR times out after 120 s, and k-induction with
+# yices, bitwuzla or boolector still waits on the solver after 4 minutes in its first
+# step, which must show that the product of the operands masked with live_q equals the
+# unmasked product whenever live_q is set. A scratch copy that reads cut_product_q one
+# cycle late fails in the base case at depth 4 in about 1 s.
+[gold]
+verilog_defaults -add -D UNCUT
+
+[match *]
+gold-nomatch core.u_dut.product_q
+gold-nomatch product_raw
+
+[collect *]
+group /(?!(product_used|core\.u_dut\.product_q\.i)$).*/
+
+[strategy pdr]
+use sby
+engine abc scorr; dc2; pdr
+timeout 120
+
+[strategy smt]
+use sby
+engine smtbmc yices
+depth 4
+timeout 120
