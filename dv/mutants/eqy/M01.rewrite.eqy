@@ -8,7 +8,9 @@
 # yices, bitwuzla or boolector still waits on the solver after 4 minutes in its first
 # step, which must show that the product of the operands masked with live_q equals the
 # unmasked product whenever live_q is set. A scratch copy that reads cut_product_q one
-# cycle late fails in the base case at depth 4 in about 1 s.
+# cycle late fails in the base case at depth 4 in about 1 s. On the original, PDR proves
+# the rest of the unit, with the P rewrite, in about 60 s. After the smtbmc time-out sby
+# reports TIMEOUT but does not return, so the job ends at the runner's --proof-timeout.
 [gold]
 verilog_defaults -add -D UNCUT
 
