@@ -338,8 +338,11 @@ module tb_servo_select #(
     // equal rank but for the port number. Port 0 is lost on the tick of the cycle in which
     // the gate answers port 1's last qualifying message, so port 2 is proposed first and
     // port 1 a cycle later.
+    // The third port is a variable, so that the two-port build of this testbench compiles
     if (test == "failover_race") begin
+      int third;
       if (NUM_PORTS < 3) $fatal(1, "failover_race needs three ports");
+      third = 2;
       enable_port(0);
       repeat (QUALIFY) send_time(0);
       repeat (50) @(posedge clk);
@@ -347,7 +350,7 @@ module tb_servo_select #(
       check_agree("first selection");
       enable_port(2);
       repeat (QUALIFY) send_time(2);
-      check(sel.state[2] == PORT_STANDBY, "port 2 STANDBY");
+      check(sel.state[third] == PORT_STANDBY, "port 2 STANDBY");
       enable_port(1);
       repeat (QUALIFY - 2) send_time(1);
 
@@ -363,7 +366,7 @@ module tb_servo_select #(
       check(sel.state[0] != PORT_SELECTED, "port 0 lost");
       repeat (200) @(posedge clk);
       check(sel.state[1] == PORT_STANDBY, "port 1 qualified by its last update");
-      check(sel.state[2] == PORT_SELECTED, "the first proposal, port 2, is selected");
+      check(sel.state[third] == PORT_SELECTED, "the first proposal, port 2, is selected");
       check_agree("after the failover");
       check(commit_pulses == 2, "one commit for the failover");
       check(holdover_events == 0 && freezes == 0, "no HOLDOVER while a port is selected");
