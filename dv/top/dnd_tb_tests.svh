@@ -302,8 +302,13 @@ endtask
 task automatic lock_on(input int port, output bit locked);
   bit reached;
   locked = 1'b0;
-  wait_state(port, PORT_STANDBY, 64, reached);
-  if (!reached) return;
+
+  // A port that qualified before the servo was enabled can be selected one cycle after
+  // the enable write, so STANDBY is awaited only while the port has not reached it yet
+  if (!(dut.sel.state[port] inside {PORT_STANDBY, PORT_SELECTED})) begin
+    wait_state(port, PORT_STANDBY, 64, reached);
+    if (!reached) return;
+  end
   wait_state(port, PORT_SELECTED, 16, reached);
   if (!reached) return;
   wait_mode(MODE_TRACK, 2000, reached);
