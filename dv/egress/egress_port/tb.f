@@ -1,0 +1,11 @@
+rtl/egress/dnd_egress_pkg.sv
+rtl/egress/if/dnd_egress_sample_if.sv
+rtl/egress/if/dnd_egress_rem_if.sv
+rtl/egress/if/dnd_egress_mem_if.sv
+rtl/egress/if/dnd_egress_port_cfg_if.sv
+rtl/egress/if/dnd_egress_commit_if.sv
+rtl/egress/if/dnd_egress_gate_if.sv
+rtl/egress/dnd_egress_port.sv
++incdir+dv/egress/egress_port
+dv/egress/egress_port/egress_port_model.sv
+dv/egress/egress_port/tb_egress_port.sv
