@@ -13,6 +13,9 @@ rtl/egress/dnd_egress_remainder.sv
 rtl/egress/dnd_egress_commit.sv
 rtl/egress/dnd_egress_port.sv
 rtl/egress/dnd_egress_list_ram.sv
+rtl/egress/dnd_egress_selector_pick.sv
+rtl/egress/dnd_egress_selector_duration.sv
+rtl/egress/dnd_egress_selector_inflight.sv
 rtl/egress/dnd_egress_selector.sv
 rtl/egress/dnd_egress_regs.sv
 rtl/egress/dnd_egress_top.sv
