@@ -304,7 +304,10 @@ Durations and windows
 The duration of a frame is its length times the byte time plus the overhead. The byte
 time is one of the port's four BYTE_TIME registers, selected by link_rate, in ns per
 byte with 8 fraction bits, so that a link that loses lanes can slow its schedule at
-once. The overhead is whole ns. Durations are kept exactly, in units of 1/256 ns.
+once. The overhead is whole ns. Durations are kept exactly, in units of 1/256 ns. A write
+to BYTE_TIME or OVERHEAD applies to every grant and drop from the fifth cycle after its
+bvalid, and a write to VC_PRIORITY from the second. Grants and drops before that may
+still use the old value.
 
 The window of a VC is how long it stays open from a sample, as the port knows it then.
 It is the least of these, each found only where it applies, and saturates at
@@ -331,18 +334,34 @@ gate_mask in the grant cycle, its head is valid and its frame fits. The selector
 head's duration within two cycles of first seeing it, as head or as second frame. Until
 then the head counts as fitting only if a 256-byte frame would fit.
 
+In cycle numbers, a grant in cycle g is checked against the window that the selector saw
+in cycle g - 2. A frame that has stayed in place, as head or as second frame, since cycle
+g - 4 or earlier is checked with its own duration, and any other frame as if it were 256
+bytes long. A head that goes away without a grant or drop and comes back counts as a new
+frame. A change of link_rate holds grants and drops in the cycle of the change and the
+next, and every frame then counts as first seen in the cycle of the change.
+
 A head is dropped when its VC's longest run in the running list is neither 0 nor 255
 and its duration exceeds that run in ns. Such a frame could never fit. Drops apply in
 RUNNING, SAFE_ANCHOR and SAFE_READY, need neither an open gate nor link_ready, count in
 DROPS and set the DROP cause. A VC that is closed in the whole list (longest run 0)
-keeps its frames, and so does one with an endless or saturated run.
+keeps its frames, and so does one with an endless or saturated run. A drop needs the
+frame's own duration, so it comes at the earliest four cycles after the frame is first
+seen. A head that is due for a drop is dropped even when it would fit its current window.
 
 Among the VCs eligible for a grant or a drop the highest VC_PRIORITY wins. Among equal
 priorities the first VC after the last one granted or dropped, in increasing order and
-wrapping, wins. A winning grant waits for link_ready, and nothing of lower rank goes in
-the meantime. An eligible top-ranked VC is granted within two cycles of link_ready, and
-a link that is ready in every cycle gets a grant in every cycle while some VC stays
-eligible.
+wrapping, wins. After reset VC 0 comes first. A winning grant waits for link_ready, and
+nothing of lower rank goes in the meantime. An eligible top-ranked VC is granted within
+two cycles of link_ready, and a link that is ready in every cycle gets a grant in every
+cycle while some VC stays eligible.
+
+The selector ranks the VCs one cycle ahead, on the heads, gates and enables of that cycle
+and the frames in flight of the next, and the winner goes in the next cycle if its head is
+still valid and, for a grant, its gate is still open, the link is ready and fewer than
+four frames are in flight. A VC whose gate opens therefore takes part in the ranking from
+the cycle after the opening, and in the cycle of the opening a VC of lower rank can still
+go. When the winner's gate closes in the grant cycle, nothing goes in that cycle.
 
 Frames in flight and overruns
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -358,8 +377,9 @@ Neighbour faults
 
 A head whose head_valid falls without a grant or drop is not granted in that cycle, and
 nothing is counted for it. A link_done with no frame in flight is ignored. A link_ready
-with four frames in flight gets no grant. The block neither hangs nor counts twice on
-any of these, and the bound checkers flag each one in simulation.
+with four frames in flight gets no grant. A head_len that changes under head_valid may
+be checked, granted or dropped with its old length. The block neither hangs nor counts
+twice on any of these, and the bound checkers flag each one in simulation.
 
 Registers
 ---------
