@@ -3,8 +3,10 @@ package egress_port_model_pkg;
   import dnd_egress_pkg::*;
 
   localparam longint NS_SEC = 1_000_000_000;
-  localparam longint WINDOW_MAX = (longint'(1) << WINDOW_W) - 1;
+  localparam longint WINDOW_MAX = (longint'(1) << 17) - 1;
   localparam longint MIN_AHEAD = 32;
+  localparam longint MIN_SPAN = 32;
+  localparam longint MOTION_MAX = 7;
   localparam int LOG_SIZE = 1024;
   localparam int HIST = 16;
 
@@ -115,15 +117,15 @@ package egress_port_model_pkg;
         span[k] = 0;
       end
       for (int k = 0; k < length; k++) begin
-        length_ns = interval[k] < MIN_INTERVAL ? longint'(MIN_INTERVAL) : interval[k];
+        length_ns = interval[k] < MIN_SPAN ? longint'(MIN_SPAN) : interval[k];
         start[k] = begin_ns;
-        if (interval[k] < MIN_INTERVAL) short_count++;
+        if (interval[k] < MIN_SPAN) short_count++;
         if (k == length - 1 || begin_ns + length_ns >= cycle) begin
           last = k;
           span[k] = cycle - begin_ns;
           break;
         end
-        if (cycle - (begin_ns + length_ns) < MIN_INTERVAL) begin
+        if (cycle - (begin_ns + length_ns) < MIN_SPAN) begin
           last = k;
           span[k] = cycle - begin_ns;
           short_count++;
@@ -764,7 +766,7 @@ package egress_port_model_pkg;
       if (pend != null && pend_anchor != ANCHOR_DONE) begin
         diff_sec = change_sec - log.smp_sec[i];
         if (diff_sec <= 1
-            && diff_sec * NS_SEC + change_ns - log.smp_ns[i] <= (longint'(1) << WINDOW_W))
+            && diff_sec * NS_SEC + change_ns - log.smp_ns[i] <= (longint'(1) << 17))
           bounded = 1'b0;
       end
       if (mode == MODE_SAFE_READY && run != null && run_anchor != ANCHOR_DONE) bounded = 1'b0;
@@ -776,7 +778,7 @@ package egress_port_model_pkg;
         diff_sec = change_sec - log.smp_sec[i];
         if (!pend_due && diff_sec <= 1) begin
           change_left = diff_sec * NS_SEC + change_ns - log.smp_ns[i];
-          change_near = change_left < (longint'(1) << WINDOW_W);
+          change_near = change_left < (longint'(1) << 17);
         end
       end
       for (int v = 0; v < MAX_VCS; v++) begin

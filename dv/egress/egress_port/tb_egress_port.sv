@@ -253,7 +253,7 @@ module tb_egress_port #(
       adv = $urandom_range(7, 0);
     end
     adv += req_extra;
-    if (adv > ADVANCE_MAX) adv = ADVANCE_MAX;
+    if (adv > MOTION_MAX) adv = MOTION_MAX;
     req_extra = 0;
     gen_ns += adv;
     if (gen_ns >= NS_SEC) begin
@@ -274,7 +274,7 @@ module tb_egress_port #(
     req_bad_ns = 1'b0;
     bus_ns = bad ? NS_SEC + $urandom_range(1000, 0) : gen_ns;
     step = wrap_ns(bus_ns - gen_prev_bus);
-    jump = !valid || !gen_prev_valid || bad || gen_prev_bad || step > ADVANCE_MAX;
+    jump = !valid || !gen_prev_valid || bad || gen_prev_bad || step > MOTION_MAX;
 
     plog.smp_valid[i] = valid;
     plog.smp_jump[i] = jump;
