@@ -161,8 +161,9 @@ I'_k = max(I_k, 32):
 The last entry always ends at the cycle end, so it is held when the list is shorter
 than the cycle and cut when it is longer. Its effective interval is J_last = C - S_last,
 and every other started entry has J_k = I'_k. Each started entry lengthened to 32 ns and each
-entry that is not started because of the 32 ns rule counts as a short interval. For
-example, with C = 1,000 and eight entries of 130 ns, entry 7 is cut to 90 ns. With 40
+entry that is not started because of the 32 ns rule counts as a short interval. The last
+entry counts too when its own interval is below 32 ns, although it runs to the cycle end.
+For example, with C = 1,000 and eight entries of 130 ns, entry 7 is cut to 90 ns. With 40
 entries of 32 and 39 ns alternating, entry 28 would start at 994 ns with 6 ns left, so
 entry 27 runs to the cycle end (45 ns) and one short interval counts.
 

@@ -1,0 +1,37 @@
+// Commit unit assertions
+bind dnd_egress_commit dnd_egress_commit_chk #(
+    .NUM_VCS   (NUM_VCS),
+    .LIST_DEPTH(LIST_DEPTH)
+) u_commit_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .enable       (cfg.enable),
+    .bank_param   (cfg.bank),
+    .commit_req   (cfg.commit_req),
+    .cancel_req   (cfg.cancel_req),
+    .run_bank     (cfg.run_bank),
+    .checking     (cfg.checking),
+    .refused      (cfg.refused),
+    .short_valid  (cfg.short_valid),
+    .short_count  (cfg.short_count),
+    .rem_req      (rem.req),
+    .rem_dividend (rem.dividend),
+    .rem_divisor  (rem.divisor),
+    .rem_ack      (rem.ack),
+    .rem_done     (rem.done),
+    .rem_remainder(rem.remainder),
+    .list_req     (list_rd.req),
+    .list_we      (list_rd.we),
+    .list_addr    (list_rd.addr),
+    .list_gnt     (list_rd.gnt),
+    .list_rvalid  (list_rd.rvalid),
+    .list_rdata   (list_rd.rdata),
+    .table_req    (table_wr.req),
+    .table_we     (table_wr.we),
+    .table_addr   (table_wr.addr),
+    .table_wdata  (table_wr.wdata),
+    .table_gnt    (table_wr.gnt),
+    .pending_start(out.pending_start),
+    .facts        (out.facts),
+    .longest      (out.longest)
+);
