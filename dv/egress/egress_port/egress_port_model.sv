@@ -16,7 +16,7 @@ package egress_port_model_pkg;
 
   // Samples after a remainder completion that the port may take as current
   localparam int FOUND_FIRST = -1;
-  localparam int FOUND_LAST = 4;
+  localparam int FOUND_LAST = 6;
 
   localparam int CLIENT_RUN = 0;
   localparam int CLIENT_PEND = 1;
@@ -526,6 +526,7 @@ package egress_port_model_pkg;
     endfunction
 
     function void anchor_done(input int client, input longint at_cum);
+      list_events++;
       if (client == CLIENT_RUN) begin
         run_anchor = ANCHOR_DONE;
         resume_cum = at_cum;

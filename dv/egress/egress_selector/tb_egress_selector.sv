@@ -337,8 +337,14 @@ module tb_egress_selector #(
       text = {text, k ? " or " : "", out_text(allowed_kind[k], allowed_vc[k])};
     end
     checks++;
-    if (cands.size() > 1) loose_cycles++;
-    else exact_cycles++;
+    begin
+      bit several;
+      several = 1'b0;
+      foreach (allowed_kind[k])
+        if (allowed_kind[k] != allowed_kind[0] || allowed_vc[k] != allowed_vc[0]) several = 1'b1;
+      if (several) loose_cycles++;
+      else exact_cycles++;
+    end
     if (!ok) fail($sformatf("%s, expected %s", out_text(r_out[i], r_out_vc[i]), text));
   endfunction
 
