@@ -11,6 +11,8 @@ rtl/common/dnd_ram_1r1w.sv
 rtl/egress/dnd_egress_time.sv
 rtl/egress/dnd_egress_remainder.sv
 rtl/egress/dnd_egress_commit.sv
+rtl/egress/dnd_egress_port_time_add.sv
+rtl/egress/dnd_egress_port_watch.sv
 rtl/egress/dnd_egress_port.sv
 rtl/egress/dnd_egress_list_ram.sv
 rtl/egress/dnd_egress_selector.sv
