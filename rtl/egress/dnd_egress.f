@@ -15,6 +15,7 @@ rtl/egress/dnd_egress_port_time_add.sv
 rtl/egress/dnd_egress_port_watch.sv
 rtl/egress/dnd_egress_port_grid.sv
 rtl/egress/dnd_egress_port_seq.sv
+rtl/egress/dnd_egress_port_window.sv
 rtl/egress/dnd_egress_port.sv
 rtl/egress/dnd_egress_list_ram.sv
 rtl/egress/dnd_egress_selector.sv
