@@ -1,0 +1,275 @@
+// Assertions for one egress port engine
+module dnd_egress_port_chk
+  import dnd_egress_pkg::*;
+#(
+    parameter int PORT_INDEX = 0,
+    parameter int NUM_VCS = 8,
+    parameter int LIST_DEPTH = 64,
+    localparam int LIST_ADDR_W = 1 + $clog2(LIST_DEPTH / 2),
+    localparam int TABLE_ADDR_W = 1 + $clog2(LIST_DEPTH)
+) (
+    input logic clk,
+    input logic rst,
+
+    // Mode and outputs
+    input port_mode_e               mode,
+    input logic                     enable,
+    input logic       [NUM_VCS-1:0] gate,
+    input logic       [ MASK_W-1:0] safe_mask,
+    input logic       [NUM_VCS-1:0] cur_mask,
+    input logic                     grant_en,
+    input logic                     fit_en,
+    input logic                     drop_en,
+    input logic                     swap_pulse,
+    input logic                     jump_pulse,
+
+    // Lists
+    input logic pending,
+    input logic pending_start,
+    input logic run_valid,
+    input logic run_bank,
+
+    // Decisions in stage 3
+    input logic jump,
+    input logic swap,
+    input logic run_step,
+    input logic after_ready,
+    input logic run_load,
+    input logic pend_load,
+    input logic run_anchor_load,
+    input logic pend_anchor_load,
+
+    // RAM reads
+    input logic                    list_req,
+    input logic                    list_we,
+    input logic                    list_gnt,
+    input logic                    list_rvalid,
+    input logic [ LIST_ADDR_W-1:0] list_addr,
+    input logic                    table_req,
+    input logic                    table_we,
+    input logic                    table_gnt,
+    input logic                    table_rvalid,
+    input logic [TABLE_ADDR_W-1:0] table_addr,
+
+    // Remainder requests of the running and the pending grid
+    input logic             run_rem_req,
+    input logic             run_rem_ack,
+    input logic             run_rem_done,
+    input logic [REM_W-1:0] run_rem_dividend,
+    input logic [REM_W-1:0] run_rem_divisor,
+    input logic             pend_rem_req,
+    input logic             pend_rem_ack,
+    input logic             pend_rem_done,
+    input logic [REM_W-1:0] pend_rem_dividend,
+    input logic [REM_W-1:0] pend_rem_divisor
+);
+
+  logic safe_mode;
+  logic list_mode;
+
+  assign safe_mode = mode inside {MODE_SAFE_ANCHOR, MODE_SAFE_READY};
+  assign list_mode = mode inside {MODE_FIRST, MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY};
+
+  // Modes and gates
+  a_mode_legal :
+  assert property (@(posedge clk) disable iff (rst) mode <= MODE_SAFE_READY)
+  else $error("port %0d: mode %0d has no meaning", PORT_INDEX, mode);
+
+  a_gate_open :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && mode inside {MODE_DISABLED, MODE_IDLE, MODE_FIRST} |-> gate == '1)
+  else $error("port %0d: gate %b not open in mode %0d", PORT_INDEX, gate, mode);
+
+  a_gate_safe :
+  assert property (@(posedge clk) disable iff (rst) safe_mode |-> gate == $past(
+      safe_mask[NUM_VCS-1:0]
+  ))
+  else $error("port %0d: gate %b is not SAFE_MASK", PORT_INDEX, gate);
+
+  a_gate_running :
+  assert property (@(posedge clk) disable iff (rst) mode == MODE_RUNNING |-> gate == cur_mask)
+  else $error("port %0d: gate %b is not the current entry's %b", PORT_INDEX, gate, cur_mask);
+
+  a_grant_anchor :
+  assert property (@(posedge clk) disable iff (rst) grant_en == (mode != MODE_SAFE_ANCHOR))
+  else $error("port %0d: grant_en %b in mode %0d", PORT_INDEX, grant_en, mode);
+
+  a_fit_mode :
+  assert property (@(posedge clk) disable iff (rst)
+      fit_en == (mode inside {MODE_FIRST, MODE_RUNNING, MODE_SAFE_READY}))
+  else $error("port %0d: fit_en %b in mode %0d", PORT_INDEX, fit_en, mode);
+
+  a_drop_list :
+  assert property (@(posedge clk) disable iff (rst) drop_en |-> run_valid && mode != MODE_FIRST)
+  else $error("port %0d: drops without a running list", PORT_INDEX);
+
+  a_pending_passed :
+  assert property (@(posedge clk) disable iff (rst) $rose(pending) |-> $past(pending_start))
+  else $error("port %0d: pending without a passed check", PORT_INDEX);
+
+  a_pending_enabled :
+  assert property (@(posedge clk) disable iff (rst) pending |-> $past(enable) && list_mode)
+  else $error("port %0d: pending on a port that is not enabled", PORT_INDEX);
+
+  a_swap_pending :
+  assert property (@(posedge clk) disable iff (rst) swap |-> pending)
+  else $error("port %0d: swap with nothing pending", PORT_INDEX);
+
+  a_run_bank_swap :
+  assert property (@(posedge clk) disable iff (rst) $changed(run_bank) |-> $past(swap))
+  else $error("port %0d: RUN_BANK changed without a swap", PORT_INDEX);
+
+  a_swap_pulse :
+  assert property (@(posedge clk) disable iff (rst) swap_pulse |=> !swap_pulse)
+  else $error("port %0d: swap pulse longer than a cycle", PORT_INDEX);
+
+  a_jump_pulse :
+  assert property (@(posedge clk) disable iff (rst) jump_pulse |=> !jump_pulse)
+  else $error("port %0d: jump pulse longer than a cycle", PORT_INDEX);
+
+  // Watches
+  a_load_not_jump :
+  assert property (@(posedge clk) disable iff (rst) (run_load || pend_load) |-> !jump)
+  else $error("port %0d: a watch was loaded by a jump sample", PORT_INDEX);
+
+  a_step_ready :
+  assert property (@(posedge clk) disable iff (rst) run_step |-> after_ready)
+  else $error("port %0d: entry crossed before the one after next was read", PORT_INDEX);
+
+  // RAM reads: the engine has read priority, reads only, and reads the edit bank only
+  // for the pending list's entries 0 and 1
+  a_list_read_only :
+  assert property (@(posedge clk) disable iff (rst) list_req |-> !list_we && list_gnt)
+  else $error("port %0d: list RAM request not a granted read", PORT_INDEX);
+
+  a_table_read_only :
+  assert property (@(posedge clk) disable iff (rst) table_req |-> !table_we && table_gnt)
+  else $error("port %0d: run table request not a granted read", PORT_INDEX);
+
+  a_list_rvalid :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> list_rvalid == $past(list_req))
+  else $error("port %0d: list RAM data not in the cycle after the read", PORT_INDEX);
+
+  a_table_rvalid :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> table_rvalid == $past(
+      table_req
+  ))
+  else $error("port %0d: run table data not in the cycle after the read", PORT_INDEX);
+
+  a_list_budget :
+  assert property (@(posedge clk) disable iff (rst) list_req && $past(
+      list_req
+  ) |-> !$past(
+      list_req, 2
+  ))
+  else $error("port %0d: three list reads in a row", PORT_INDEX);
+
+  a_list_edit_bank :
+  assert property (@(posedge clk) disable iff (rst)
+      list_req && list_addr[LIST_ADDR_W-1] != run_bank
+      |-> pending && list_addr[LIST_ADDR_W-2:0] == '0)
+  else $error("port %0d: list read of the edit bank at %h", PORT_INDEX, list_addr);
+
+  a_table_edit_bank :
+  assert property (@(posedge clk) disable iff (rst)
+      table_req && table_addr[TABLE_ADDR_W-1] != run_bank
+      |-> pending && table_addr[TABLE_ADDR_W-2:0] <= (TABLE_ADDR_W - 1)'(1))
+  else $error("port %0d: run table read of the edit bank at %h", PORT_INDEX, table_addr);
+
+  // Remainder requests: operands held until the ack, one in flight, and a grid anchored
+  // only from the remainder of its latest request
+  logic run_in_flight;
+  logic run_result;
+  logic pend_in_flight;
+  logic pend_result;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      run_in_flight  <= 1'b0;
+      run_result     <= 1'b0;
+      pend_in_flight <= 1'b0;
+      pend_result    <= 1'b0;
+    end else begin
+      if (run_rem_req && run_rem_ack) begin
+        run_in_flight <= 1'b1;
+        run_result    <= 1'b0;
+      end else if (run_rem_done) begin
+        run_in_flight <= 1'b0;
+        run_result    <= 1'b1;
+      end
+      if (pend_rem_req && pend_rem_ack) begin
+        pend_in_flight <= 1'b1;
+        pend_result    <= 1'b0;
+      end else if (pend_rem_done) begin
+        pend_in_flight <= 1'b0;
+        pend_result    <= 1'b1;
+      end
+    end
+  end
+
+  a_run_rem_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      run_rem_req && !run_rem_ack
+      |=> run_rem_req && $stable(
+      run_rem_dividend
+  ) && $stable(
+      run_rem_divisor
+  ))
+  else $error("port %0d: running-grid remainder request changed before its ack", PORT_INDEX);
+
+  a_pend_rem_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      pend_rem_req && !pend_rem_ack
+      |=> pend_rem_req && $stable(
+      pend_rem_dividend
+  ) && $stable(
+      pend_rem_divisor
+  ))
+  else $error("port %0d: pending-grid remainder request changed before its ack", PORT_INDEX);
+
+  a_run_rem_operands :
+  assert property (@(posedge clk) disable iff (rst)
+      run_rem_req |-> run_rem_dividend < NS_PER_SEC && run_rem_divisor >= CYCLE_MIN
+      && run_rem_divisor <= CYCLE_MAX && !run_in_flight)
+  else $error("port %0d: running-grid remainder request out of range", PORT_INDEX);
+
+  a_pend_rem_operands :
+  assert property (@(posedge clk) disable iff (rst)
+      pend_rem_req |-> pend_rem_dividend < NS_PER_SEC && pend_rem_divisor >= CYCLE_MIN
+      && pend_rem_divisor <= CYCLE_MAX && !pend_in_flight)
+  else $error("port %0d: pending-grid remainder request out of range", PORT_INDEX);
+
+  a_run_anchor_ack :
+  assert property (@(posedge clk) disable iff (rst) run_anchor_load |-> run_result)
+  else $error("port %0d: running grid anchored without a remainder", PORT_INDEX);
+
+  a_pend_anchor_ack :
+  assert property (@(posedge clk) disable iff (rst) pend_anchor_load |-> pend_result)
+  else $error("port %0d: pending grid anchored without a remainder", PORT_INDEX);
+
+  // Cover points
+  c_first_swap :
+  cover property (@(posedge clk) disable iff (rst) swap && mode == MODE_FIRST);
+
+  c_running_swap :
+  cover property (@(posedge clk) disable iff (rst) swap && mode == MODE_RUNNING);
+
+  c_safe_swap :
+  cover property (@(posedge clk) disable iff (rst) swap && safe_mode);
+
+  c_resume :
+  cover property (@(posedge clk) disable iff (rst) run_step && safe_mode);
+
+  c_jump :
+  cover property (@(posedge clk) disable iff (rst) jump_pulse);
+
+  c_cancel :
+  cover property (@(posedge clk) disable iff (rst) $fell(pending) && !$past(swap) && $past(enable));
+
+  c_swap_with_step :
+  cover property (@(posedge clk) disable iff (rst) swap && run_step);
+
+endmodule
