@@ -278,6 +278,12 @@ list starts at its swap if that comes first. A port that was FIRST before the ju
 running list, so it stays SAFE_READY until its swap. A jump sample never crosses an
 entry, never resumes a list and never swaps.
 
+Each grid is tracked again as soon as its own anchor is done. A resumption or a swap that
+comes while the other grid is still being anchored therefore starts the list from
+SAFE_ANCHOR, and the other anchor goes on in RUNNING. A commit that becomes pending in
+SAFE_ANCHOR adds its anchor to those the port waits for, and one that becomes pending in
+SAFE_READY leaves the port SAFE_READY.
+
 Frame selection
 ---------------
 
@@ -318,6 +324,11 @@ It is the least of these, each found only where it applies, and saturates at
 * A pending change time that is less than 2^17 ns ahead while the next pending-grid
   start is before it: the time to the change time.
 
+While the pending grid is still being anchored, its next start is taken to be before the
+change time, so only the change-time term applies. In SAFE_ANCHOR every window is 0, and
+so is a window in SAFE_READY before the resumption is known and the first window after
+the fit check turns on.
+
 A frame fits when its duration plus FIT_MARGIN = 64 ns is at most its VC's window of a
 sample that is at most eight cycles older than the grant. The margin covers ordinary
 motion (at most 7 ns a sample) between that sample and the grant, so a granted frame
@@ -333,7 +344,8 @@ then the head counts as fitting only if a 256-byte frame would fit.
 
 A head is dropped when its VC's longest run in the running list is neither 0 nor 255
 and its duration exceeds that run in ns. Such a frame could never fit. Drops apply in
-RUNNING, SAFE_ANCHOR and SAFE_READY, need neither an open gate nor link_ready, count in
+RUNNING, SAFE_ANCHOR and SAFE_READY while the port has a running list (a port that was
+FIRST before a jump has none), need neither an open gate nor link_ready, count in
 DROPS and set the DROP cause. A VC that is closed in the whole list (longest run 0)
 keeps its frames, and so does one with an endless or saturated run.
 
@@ -417,7 +429,7 @@ Port block (offsets from the block's base):
      - STATUS
      - RO
      - MODE (2:0), RUN_BANK (4), CHECKING (5), PENDING (6), ENTRY (13:8), the running
-       list's current entry in RUNNING
+       list's current entry in RUNNING and 0 in the other modes
    * - 0x08
      - EDIT_CYCLE
      - RW, locked
