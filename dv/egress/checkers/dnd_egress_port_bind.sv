@@ -9,7 +9,7 @@ bind dnd_egress_port dnd_egress_port_chk #(
     .mode             (mode),
     .enable           (cfg.enable),
     .gate             (gate_q),
-    .safe_mask        (cfg.safe_mask),
+    .safe_mask        (cfg.safe_mask[NUM_VCS-1:0]),
     .cur_mask         (cur_mask),
     .grant_en         (gate.grant_en),
     .fit_en           (gate.fit_en),

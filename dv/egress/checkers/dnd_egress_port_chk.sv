@@ -15,7 +15,7 @@ module dnd_egress_port_chk
     input port_mode_e               mode,
     input logic                     enable,
     input logic       [NUM_VCS-1:0] gate,
-    input logic       [ MASK_W-1:0] safe_mask,
+    input logic       [NUM_VCS-1:0] safe_mask,
     input logic       [NUM_VCS-1:0] cur_mask,
     input logic                     grant_en,
     input logic                     fit_en,
