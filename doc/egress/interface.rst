@@ -329,7 +329,8 @@ It is the least of these, each found only where it applies, and saturates at
   start is before it: the time to the change time.
 
 While the pending grid is still being anchored, its next start is taken to be before the
-change time, so only the change-time term applies. In SAFE_ANCHOR every window is 0, and
+change time, so only the change-time term applies, and a change time already passed
+gives 0, because the swap can follow the anchor within 32 ns. In SAFE_ANCHOR every window is 0, and
 so is a window in SAFE_READY before the resumption is known and the first window after
 the fit check turns on.
 

@@ -461,6 +461,7 @@ module dnd_egress_port
       .change_ns        (cfg.change_ns),
       .same_second      (seconds.eq0),
       .second_before    (seconds.eqm1),
+      .second_after     (seconds.gt0),
       .mode_next        (mode_next),
       .fit_rise         (fit_next && !fit_now),
       .run_ahead        (run_ahead),

@@ -20,6 +20,7 @@ module dnd_egress_port_window
     // Stage 3: the sample and what it does
     input logic                      same_second,
     input logic                      second_before,
+    input logic                      second_after,
     input port_mode_e                mode_next,
     input logic                      fit_rise,
     input logic signed [AHEAD_W-1:0] run_ahead,
@@ -119,6 +120,7 @@ module dnd_egress_port_window
   logic                      pend_by_next;
   logic                      pend_at_change;
   logic                      change_near;
+  logic                      change_past;
   logic                      run_use;
   logic                      pend_use;
   logic                      change_use;
@@ -150,10 +152,14 @@ module dnd_egress_port_window
   assign pend_at_change = pend_by_next ? pend_next_due : pend_due;
   assign pend_use = pending_next && !swap && pend_known && pend_at_change;
 
-  // A change time less than 2^17 ns ahead, in this second or the next
+  // A change time less than 2^17 ns ahead, in this second or the next. One already passed
+  // while the pending grid is still being anchored gives 0, because the swap may follow the
+  // anchor within 32 ns.
+  assign change_past = (same_second && change_lead[NS_W]) || second_after;
   assign change_near = (same_second && !change_lead[NS_W] && change_lead[NS_W-1:WINDOW_W] == '0)
-      || (second_before && change_lead_hi[NS_W:WINDOW_W] == '0);
-  assign change_term = REACH_W'(same_second ? change_lead[WINDOW_W-1:0] : change_lead_hi[WINDOW_W-1:0]);
+      || (second_before && change_lead_hi[NS_W:WINDOW_W] == '0) || change_past;
+  assign change_term = change_past ? '0 : REACH_W'(same_second ? change_lead[WINDOW_W-1:0] :
+      change_lead_hi[WINDOW_W-1:0]);
   assign change_use = pending_next && !swap && change_near && !(pend_known && pend_at_change);
 
   // The resumption is unknown for the sample of its anchor, so nothing fits then
