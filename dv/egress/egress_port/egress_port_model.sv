@@ -14,9 +14,9 @@ package egress_port_model_pkg;
   localparam int SLACK = 6;
   localparam int PULSE_SLACK = 5;
 
-  // Samples after a remainder completion that the port may take as current
-  localparam int FOUND_FIRST = -1;
-  localparam int FOUND_LAST = 6;
+  // Cycles from a remainder completion to the end of its anchor, which the specification leaves
+  // to the design; the model forks on each and keeps those that the port's outputs match
+  localparam int COMPLETE_MAX = 8;
 
   localparam int CLIENT_RUN = 0;
   localparam int CLIENT_PEND = 1;
@@ -274,6 +274,8 @@ package egress_port_model_pkg;
     bit pend_epoch_jump;
     longint resume_cum;
     longint pend_cum;
+    int complete_at[2];
+    longint complete_cum[2];
     longint change_sec;
     longint change_ns;
     bit in_jump;
@@ -336,6 +338,8 @@ package egress_port_model_pkg;
       run_anchor = ANCHOR_NONE;
       pend_anchor = ANCHOR_NONE;
       in_jump = 1'b1;
+      complete_at[0] = -1;
+      complete_at[1] = -1;
       disable_hold = -1;
       cancel_spent = -1;
       gate = vc_bits;
@@ -391,13 +395,22 @@ package egress_port_model_pkg;
       return step % HIST;
     endfunction
 
-    function string signature();
-      return $sformatf(
-          "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %0d %0d %0d",
+    // State and the history that later checks read; hypotheses with the same signature
+    // behave alike from here on
+    function string signature(input int s);
+      string key;
+      key = $sformatf(
+          "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %0d %0d %0d %0d %0d",
           mode, run_bank, run == null ? -1 : run.id, pend == null ? -1 : pend.id, entry,
           cycle_cum, next_cum, run_anchor, pend_anchor, resume_cum, pend_cum, in_jump,
           disable_hold, cancel_spent, loose_until, gate, swap_due.size(), jump_due.size(),
-          change_ns);
+          change_ns, complete_at[0], complete_at[1]);
+      for (int j = s - SLACK - 2; j <= s; j++) begin
+        key = {key, $sformatf(" %0d %h %0d %0d %0d", h_mode[hi(j)], h_gate[hi(j)],
+                              h_entry[hi(j)], h_pending[hi(j)], h_bank[hi(j)])};
+        if (j >= s - 3) for (int v = 0; v < num_vcs; v++) key = {key, $sformatf(" %0d", h_win[hi(j)][v])};
+      end
+      return key;
     endfunction
 
     // One cycle of the port: the commands of cycle s and the sample on sample.ns in s
@@ -424,6 +437,8 @@ package egress_port_model_pkg;
     // Enable
     function void go_disabled(input int s);
       reach_cut = s;
+      complete_at[0] = -1;
+      complete_at[1] = -1;
       mode = MODE_DISABLED;
       run = null;
       pend = null;
@@ -465,9 +480,9 @@ package egress_port_model_pkg;
       pend_anchor = ANCHOR_WAIT;
       pend_epoch = s;
       pend_epoch_jump = 1'b0;
+      complete_at[CLIENT_PEND] = -1;
       list_events++;
       if (mode == MODE_IDLE) mode = MODE_FIRST;
-      if (mode == MODE_SAFE_READY) mode = MODE_SAFE_ANCHOR;
     endfunction
 
     // Remainder completions
@@ -476,11 +491,11 @@ package egress_port_model_pkg;
       int x;
       int verdict;
       sched_list grid;
-      longint found[$];
       longint offset;
       port_model alt;
       i = log.at(s);
-      if (!log.done[client][i]) return;
+      finish_anchor(s, client);
+      if (!log.done[client][i] || complete_at[client] >= 0) return;
       if (client == CLIENT_RUN && run_anchor != ANCHOR_WAIT) return;
       if (client == CLIENT_PEND && pend_anchor != ANCHOR_WAIT) return;
       grid = client == CLIENT_RUN ? run : pend;
@@ -504,25 +519,38 @@ package egress_port_model_pkg;
         forks.push_back(alt);
       end
 
-      // Grid starts the port may have found, one for each sample it may take as current
-      for (int c = s + FOUND_FIRST; c <= s + FOUND_LAST; c++) begin
-        int j;
-        bit seen;
-        j = log.at(c);
-        if (c > log.last_cycle || log.smp_jump[j]) continue;
-        offset = grid_offset(log.smp_ns[j], grid.cycle, grid.phase);
-        seen = 1'b0;
-        foreach (found[f]) if (found[f] == log.cum[j] + offset) seen = 1'b1;
-        if (!seen) found.push_back(log.cum[j] + offset);
+      // The anchor ends k cycles later on the first grid start at least 32 ns ahead of the
+      // sample current then, one hypothesis for each k and sample
+      for (int k = 0; k <= COMPLETE_MAX; k++) begin
+        for (int c = s + k - 1; c <= s + k; c++) begin
+          int j;
+          j = log.at(c);
+          if (c > log.last_cycle || log.smp_jump[j]) continue;
+          offset = grid_offset(log.smp_ns[j], grid.cycle, grid.phase);
+          if (k == 0 && c == s - 1) begin
+            complete_at[client] = s;
+            complete_cum[client] = log.cum[j] + offset;
+          end else begin
+            alt = clone(client == CLIENT_RUN ? PH_DONE_PEND : PH_SAMPLE,
+                        $sformatf("anchor of cycle %0d ends %0d cycles later", s, k));
+            alt.complete_at[client] = s + k;
+            alt.complete_cum[client] = log.cum[j] + offset;
+            forks.push_back(alt);
+          end
+        end
       end
-      if (found.size() == 0) return;
-      for (int f = 1; f < found.size(); f++) begin
-        alt = clone(client == CLIENT_RUN ? PH_DONE_PEND : PH_SAMPLE,
-                    $sformatf("anchor found the later grid start in cycle %0d", s));
-        alt.anchor_done(client, found[f]);
-        forks.push_back(alt);
+      if (complete_at[client] == s) begin
+        complete_at[client] = -1;
+        anchor_done(client, complete_cum[client]);
       end
-      anchor_done(client, found[0]);
+    endfunction
+
+    function void finish_anchor(input int s, input int client);
+      if (complete_at[client] != s) return;
+      complete_at[client] = -1;
+      if (client == CLIENT_RUN && run_anchor != ANCHOR_WAIT) return;
+      if (client == CLIENT_PEND && pend_anchor != ANCHOR_WAIT) return;
+      anchor_done(client, complete_cum[client]);
     endfunction
 
     function void anchor_done(input int client, input longint at_cum);
@@ -553,6 +581,8 @@ package egress_port_model_pkg;
           if (!in_jump) jump_due.push_back(s);
           mode = MODE_SAFE_ANCHOR;
           jump_event = 1'b1;
+          complete_at[0] = -1;
+          complete_at[1] = -1;
           if (run != null) begin
             run_anchor = ANCHOR_WAIT;
             run_epoch = s;
@@ -618,12 +648,7 @@ package egress_port_model_pkg;
       i = log.at(s);
       if (pend != null && pend_anchor == ANCHOR_DONE && log.cum[i] >= pend_cum) begin
         if (swap_due_at(s, pend_cum)) begin
-          if (mode == MODE_SAFE_ANCHOR) begin
-            alt = clone(PH_CANCEL, $sformatf("swap in SAFE_ANCHOR in cycle %0d", s));
-            alt.do_swap(s, pend_cum);
-            forks.push_back(alt);
-          end else begin
-            if (command_near(s, s, s + 2, 1'b1)) begin
+          if (command_near(s, s, s + 2, 1'b1)) begin
               alt = clone(PH_CANCEL, $sformatf("cancel before the swap of cycle %0d", s));
               for (int c = s; c <= s + 2; c++) begin
                 if (alt.cancel_spent < 0 && log.cancel[log.at(c)]) alt.cancel_spent = c;
@@ -639,7 +664,6 @@ package egress_port_model_pkg;
             end
             do_swap(s, pend_cum);
             return;
-          end
         end
         pend_cum += pend.cycle;
       end
@@ -666,17 +690,9 @@ package egress_port_model_pkg;
             next_cum = cycle_cum + run.end_of(entry);
           end
         end
-        MODE_SAFE_READY: begin
+        MODE_SAFE_READY, MODE_SAFE_ANCHOR: begin
           if (run != null && run_anchor == ANCHOR_DONE && log.cum[i] >= resume_cum)
             do_resume(s);
-        end
-        MODE_SAFE_ANCHOR: begin
-          if (run != null && run_anchor == ANCHOR_DONE && log.cum[i] >= resume_cum) begin
-            alt = clone(PH_CANCEL, $sformatf("resumption in SAFE_ANCHOR in cycle %0d", s));
-            alt.do_resume(s);
-            forks.push_back(alt);
-            resume_cum += run.cycle;
-          end
         end
         default: ;
       endcase
@@ -719,6 +735,7 @@ package egress_port_model_pkg;
       reach_cut = s;
       pend = null;
       pend_anchor = ANCHOR_NONE;
+      complete_at[CLIENT_PEND] = -1;
       if (mode == MODE_FIRST) mode = MODE_IDLE;
       if ((mode == MODE_SAFE_ANCHOR || mode == MODE_SAFE_READY) && run == null) mode = MODE_IDLE;
       anchors_check();
@@ -744,8 +761,7 @@ package egress_port_model_pkg;
       endcase
     endfunction
 
-    // The windows of sample s; bounded tells whether the port knows of every list start that
-    // may come within 2^17 ns, which it does not while a pending grid is being anchored
+    // The windows of sample s, and whether it gives any
     function void windows(input int s, output longint win[MAX_VCS], output bit wdef[MAX_VCS],
                           output bit bounded);
       int i;
@@ -755,53 +771,53 @@ package egress_port_model_pkg;
       longint start_ns;
       longint start_sec;
       longint diff_sec;
+      bit lists;
       bit pend_due;
       bit change_near;
       longint change_left;
       i = log.at(s);
       here = log.cum[i];
+      lists = mode inside {MODE_FIRST, MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY};
+      bounded = fit_mode(mode) && !log.smp_jump[i];
       pend_due = 1'b0;
       change_near = 1'b0;
       change_left = 0;
-      bounded = fit_mode(mode) && !log.smp_jump[i];
-      if (pend != null && pend_anchor != ANCHOR_DONE) begin
-        diff_sec = change_sec - log.smp_sec[i];
-        if (diff_sec <= 1
-            && diff_sec * NS_SEC + change_ns - log.smp_ns[i] <= (longint'(1) << 17))
-          bounded = 1'b0;
-      end
-      if (mode == MODE_SAFE_READY && run != null && run_anchor != ANCHOR_DONE) bounded = 1'b0;
-      if (pend != null && pend_anchor == ANCHOR_DONE) begin
-        ahead_ns = pend_cum - here;
-        start_ns = wrap_ns(log.smp_ns[i] + ahead_ns);
-        start_sec = log.smp_sec[i] + (log.smp_ns[i] + ahead_ns) / NS_SEC;
-        pend_due = time_ge(start_sec, start_ns, change_sec, change_ns);
-        diff_sec = change_sec - log.smp_sec[i];
-        if (!pend_due && diff_sec <= 1) begin
-          change_left = diff_sec * NS_SEC + change_ns - log.smp_ns[i];
-          change_near = change_left < (longint'(1) << 17);
+
+      // An unanchored pending grid counts as starting before the change time
+      if (pend != null) begin
+        if (pend_anchor == ANCHOR_DONE) begin
+          ahead_ns = pend_cum - here;
+          start_ns = wrap_ns(log.smp_ns[i] + ahead_ns);
+          start_sec = log.smp_sec[i] + (log.smp_ns[i] + ahead_ns) / NS_SEC;
+          pend_due = time_ge(start_sec, start_ns, change_sec, change_ns);
+        end
+        if (!pend_due) begin
+          diff_sec = change_sec - log.smp_sec[i];
+          if (diff_sec <= 1) begin
+            change_left = diff_sec * NS_SEC + change_ns - log.smp_ns[i];
+            if (change_left < 0) change_left = 0;
+            change_near = change_left < (longint'(1) << 17);
+          end
         end
       end
+
       for (int v = 0; v < MAX_VCS; v++) begin
         win[v] = WINDOW_MAX;
-        wdef[v] = fit_mode(mode) && !log.smp_jump[i];
-        if (v >= num_vcs) begin
-          wdef[v] = 1'b0;
+        wdef[v] = lists && v < num_vcs;
+        if (!wdef[v]) continue;
+        if (mode == MODE_SAFE_ANCHOR || log.smp_jump[i]) begin
+          win[v] = 0;
           continue;
         end
         if (mode == MODE_RUNNING) begin
           term = (next_cum - here) + run.table_run(run.next_entry(entry), v);
           if (term < win[v]) win[v] = term;
         end
-        if (pend != null) begin
-          if (pend_anchor != ANCHOR_DONE) begin
-            wdef[v] = 1'b0;
-          end else if (pend_due) begin
-            term = (pend_cum - here) + pend.table_run(0, v);
-            if (term < win[v]) win[v] = term;
-          end else if (change_near) begin
-            if (change_left < win[v]) win[v] = change_left;
-          end
+        if (pend_due) begin
+          term = (pend_cum - here) + pend.table_run(0, v);
+          if (term < win[v]) win[v] = term;
+        end else if (change_near && change_left < win[v]) begin
+          win[v] = change_left;
         end
         if (mode == MODE_SAFE_READY && run != null) begin
           if (run_anchor == ANCHOR_DONE) begin
@@ -872,7 +888,7 @@ package egress_port_model_pkg;
       logic [MASK_W-1:0] seen_gate;
       bit ok;
       bit flags_ok;
-      bit care_drop;
+      bit fresh;
       i = log.at(c);
       if (c < check_from) return;
 
@@ -902,6 +918,10 @@ package egress_port_model_pkg;
       ok = 1'b0;
       for (int j = c - SLACK; j <= c; j++) if (h_bank[hi(j)] == log.run_bank[i]) ok = 1'b1;
       if (!ok) fail($sformatf("cycle %0d: run_bank %0b", c, log.run_bank[i]));
+      ok = 1'b1;
+      for (int j = c - SLACK; j <= c; j++) if (h_mode[hi(j)] == MODE_RUNNING) ok = 1'b0;
+      if (ok && log.entry[i] != 0)
+        fail($sformatf("cycle %0d: entry %0d outside RUNNING", c, log.entry[i]));
       if (log.mode[i] == MODE_RUNNING && in_modes(c - SLACK, c, MODE_RUNNING)) begin
         ok = 1'b0;
         for (int j = c - SLACK; j <= c; j++) if (h_entry[hi(j)] == log.entry[i]) ok = 1'b1;
@@ -920,11 +940,11 @@ package egress_port_model_pkg;
         m = h_mode[hi(j)];
         want_grant = m != MODE_SAFE_ANCHOR;
         want_fit = fit_mode(m);
-        want_drop = m inside {MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY};
-        care_drop = h_run[hi(j)] != null || m == MODE_RUNNING || !want_drop;
+        want_drop = m inside {MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY}
+            && h_run[hi(j)] != null;
         if (log.grant_en[i] == want_grant
             && (m == MODE_SAFE_ANCHOR || log.fit_en[i] == want_fit)
-            && (!care_drop || log.drop_en[i] == want_drop))
+            && log.drop_en[i] == want_drop)
           flags_ok = 1'b1;
       end
       if (!flags_ok)
@@ -950,17 +970,19 @@ package egress_port_model_pkg;
         end
       end
 
-      // Windows: the value of one of the three samples before, and never past the close
+      // Windows: the value of one of the three samples before, and never past the close. The
+      // first windows after the fit check turns on, also in SAFE_READY, may still be 0.
+      fresh = 1'b0;
+      for (int j = c - SLACK - 2; j <= c; j++) if (!fit_mode(h_mode[hi(j)])) fresh = 1'b1;
       for (int v = 0; v < num_vcs; v++) begin
         bit all_open;
         all_open = seen_gate[v];
         for (int j = c - 3; j <= c - 1; j++) begin
-          if (!fit_mode(h_mode[hi(j)]) || !h_wdef[hi(j)][v] || !h_gate[hi(j)][v])
-            all_open = 1'b0;
+          if (!h_wdef[hi(j)][v] || !h_gate[hi(j)][v]) all_open = 1'b0;
         end
         if (all_open) begin
           window_checks++;
-          ok = 1'b0;
+          ok = fresh && log.window[i][v] == 0;
           for (int j = c - 3; j <= c - 1; j++) if (h_win[hi(j)][v] == log.window[i][v]) ok = 1'b1;
           if (!ok)
             fail($sformatf(

@@ -192,7 +192,7 @@ task automatic test_single_list();
   run(3000);
 
   // VC1 open everywhere, VC2 closed everywhere
-  l = new_list(1500, $urandom_range(1499, 0), depth_min(5), 1);
+  l = new_list(1250, $urandom_range(1249, 0), depth_min(5), 1);
   for (int k = 0; k < l.length; k++) l.set_entry(k, (random_mask() | 8'h02) & ~8'h04,
                                                 $urandom_range(400, 100));
   commit_ahead(l, 2000);

@@ -15,9 +15,9 @@ module tb_egress_port #(
 
   // The model steps a cycle this many cycles late, so that it sees the samples and commands
   // that follow a completion or a swap
-  localparam int MODEL_LAG = 8;
+  localparam int MODEL_LAG = 10;
   localparam int MAX_ERRORS = 20;
-  localparam int MAX_HYPOTHESES = 32;
+  localparam int MAX_HYPOTHESES = 160;
   localparam int CHECK_FROM = 12;
 
   logic clk = 1'b0;
@@ -464,6 +464,9 @@ module tb_egress_port #(
     foreach (grown[h]) begin
       grown[h].check(s);
       if (!grown[h].failed) live.push_back(grown[h]);
+      else if (trace_model)
+        $display("model %0d: hypothesis (%s) out: %s", s,
+                 grown[h].choices.size() ? grown[h].choices[$] : "none", grown[h].errors[0]);
     end
     if (live.size() == 0) begin
       port_model m;
@@ -484,7 +487,7 @@ module tb_egress_port #(
     foreach (live[h]) begin
       string key;
       bit dup;
-      key = live[h].signature();
+      key = live[h].signature(s);
       dup = 1'b0;
       foreach (seen[k]) if (seen[k] == key) dup = 1'b1;
       if (!dup) begin
