@@ -15,8 +15,9 @@ package egress_port_model_pkg;
   localparam int PULSE_SLACK = 5;
 
   // Cycles from a remainder completion to the end of its anchor, which the specification leaves
-  // to the design; the model forks on each and keeps those that the port's outputs match
-  localparam int COMPLETE_MAX = 8;
+  // to the design. Until then the port may still show the windows and mode of the anchor in
+  // progress, and the grid start it finds is that of the sample current when it ends.
+  localparam int SETTLE = 24;
 
   localparam int CLIENT_RUN = 0;
   localparam int CLIENT_PEND = 1;
@@ -274,8 +275,8 @@ package egress_port_model_pkg;
     bit pend_epoch_jump;
     longint resume_cum;
     longint pend_cum;
-    int complete_at[2];
-    longint complete_cum[2];
+    int settle_until[2];
+    bit settle_ready[2];
     longint change_sec;
     longint change_ns;
     bit in_jump;
@@ -303,6 +304,9 @@ package egress_port_model_pkg;
     sched_list h_run[HIST];
     longint h_win[HIST][MAX_VCS];
     bit h_wdef[HIST][MAX_VCS];
+    bit h_alt[HIST];
+    port_mode_e h_mode_alt[HIST];
+    longint h_win_alt[HIST][MAX_VCS];
     logic [MASK_W-1:0] h_safe[HIST];
 
     // Reach of windows in cumulative ns, checked when the VC closes
@@ -318,6 +322,7 @@ package egress_port_model_pkg;
     int resumptions;
     int window_checks;
     int window_bounds;
+    int rebased_windows;
     int gate_checks;
 
     string errors[$];
@@ -338,8 +343,10 @@ package egress_port_model_pkg;
       run_anchor = ANCHOR_NONE;
       pend_anchor = ANCHOR_NONE;
       in_jump = 1'b1;
-      complete_at[0] = -1;
-      complete_at[1] = -1;
+      settle_until[0] = -1;
+      settle_until[1] = -1;
+      settle_ready[0] = 1'b0;
+      settle_ready[1] = 1'b0;
       disable_hold = -1;
       cancel_spent = -1;
       gate = vc_bits;
@@ -355,6 +362,8 @@ package egress_port_model_pkg;
         h_bank[i] = 1'b0;
         h_run[i] = null;
         h_safe[i] = '0;
+        h_alt[i] = 1'b0;
+        h_mode_alt[i] = MODE_DISABLED;
         for (int v = 0; v < MAX_VCS; v++) begin
           h_win[i][v] = 0;
           h_wdef[i][v] = 1'b0;
@@ -373,6 +382,7 @@ package egress_port_model_pkg;
       resumptions = 0;
       window_checks = 0;
       window_bounds = 0;
+      rebased_windows = 0;
       gate_checks = 0;
       failed = 1'b0;
     endfunction
@@ -404,7 +414,7 @@ package egress_port_model_pkg;
           mode, run_bank, run == null ? -1 : run.id, pend == null ? -1 : pend.id, entry,
           cycle_cum, next_cum, run_anchor, pend_anchor, resume_cum, pend_cum, in_jump,
           disable_hold, cancel_spent, loose_until, gate, swap_due.size(), jump_due.size(),
-          change_ns, complete_at[0], complete_at[1]);
+          change_ns, settle_until[0], settle_until[1]);
       for (int j = s - SLACK - 2; j <= s; j++) begin
         key = {key, $sformatf(" %0d %h %0d %0d %0d", h_mode[hi(j)], h_gate[hi(j)],
                               h_entry[hi(j)], h_pending[hi(j)], h_bank[hi(j)])};
@@ -437,8 +447,8 @@ package egress_port_model_pkg;
     // Enable
     function void go_disabled(input int s);
       reach_cut = s;
-      complete_at[0] = -1;
-      complete_at[1] = -1;
+      settle_until[0] = -1;
+      settle_until[1] = -1;
       mode = MODE_DISABLED;
       run = null;
       pend = null;
@@ -480,7 +490,7 @@ package egress_port_model_pkg;
       pend_anchor = ANCHOR_WAIT;
       pend_epoch = s;
       pend_epoch_jump = 1'b0;
-      complete_at[CLIENT_PEND] = -1;
+      settle_until[CLIENT_PEND] = -1;
       list_events++;
       if (mode == MODE_IDLE) mode = MODE_FIRST;
     endfunction
@@ -491,11 +501,11 @@ package egress_port_model_pkg;
       int x;
       int verdict;
       sched_list grid;
+      longint found[$];
       longint offset;
       port_model alt;
       i = log.at(s);
-      finish_anchor(s, client);
-      if (!log.done[client][i] || complete_at[client] >= 0) return;
+      if (!log.done[client][i]) return;
       if (client == CLIENT_RUN && run_anchor != ANCHOR_WAIT) return;
       if (client == CLIENT_PEND && pend_anchor != ANCHOR_WAIT) return;
       grid = client == CLIENT_RUN ? run : pend;
@@ -519,42 +529,33 @@ package egress_port_model_pkg;
         forks.push_back(alt);
       end
 
-      // The anchor ends k cycles later on the first grid start at least 32 ns ahead of the
-      // sample current then, one hypothesis for each k and sample
-      for (int k = 0; k <= COMPLETE_MAX; k++) begin
-        for (int c = s + k - 1; c <= s + k; c++) begin
-          int j;
-          j = log.at(c);
-          if (c > log.last_cycle || log.smp_jump[j]) continue;
-          offset = grid_offset(log.smp_ns[j], grid.cycle, grid.phase);
-          if (k == 0 && c == s - 1) begin
-            complete_at[client] = s;
-            complete_cum[client] = log.cum[j] + offset;
-          end else begin
-            alt = clone(client == CLIENT_RUN ? PH_DONE_PEND : PH_SAMPLE,
-                        $sformatf("anchor of cycle %0d ends %0d cycles later", s, k));
-            alt.complete_at[client] = s + k;
-            alt.complete_cum[client] = log.cum[j] + offset;
-            forks.push_back(alt);
-          end
-        end
+      // One hypothesis for each grid start the port may find, from the samples current in
+      // the cycles it may take to end the anchor
+      for (int c = s - 1; c <= s + SETTLE; c++) begin
+        int j;
+        bit seen;
+        j = log.at(c);
+        if (c > log.last_cycle || log.smp_jump[j]) continue;
+        offset = grid_offset(log.smp_ns[j], grid.cycle, grid.phase);
+        seen = 1'b0;
+        foreach (found[f]) if (found[f] == log.cum[j] + offset) seen = 1'b1;
+        if (!seen) found.push_back(log.cum[j] + offset);
       end
-      if (complete_at[client] == s) begin
-        complete_at[client] = -1;
-        anchor_done(client, complete_cum[client]);
+      if (found.size() == 0) return;
+      for (int f = 1; f < found.size(); f++) begin
+        alt = clone(client == CLIENT_RUN ? PH_DONE_PEND : PH_SAMPLE,
+                    $sformatf("anchor of cycle %0d found a later grid start", s));
+        alt.anchor_done(client, found[f]);
+        alt.settle_until[client] = s + SETTLE;
+        forks.push_back(alt);
       end
-    endfunction
-
-    function void finish_anchor(input int s, input int client);
-      if (complete_at[client] != s) return;
-      complete_at[client] = -1;
-      if (client == CLIENT_RUN && run_anchor != ANCHOR_WAIT) return;
-      if (client == CLIENT_PEND && pend_anchor != ANCHOR_WAIT) return;
-      anchor_done(client, complete_cum[client]);
+      anchor_done(client, found[0]);
+      settle_until[client] = s + SETTLE;
     endfunction
 
     function void anchor_done(input int client, input longint at_cum);
       list_events++;
+      settle_ready[client] = mode == MODE_SAFE_ANCHOR;
       if (client == CLIENT_RUN) begin
         run_anchor = ANCHOR_DONE;
         resume_cum = at_cum;
@@ -581,8 +582,8 @@ package egress_port_model_pkg;
           if (!in_jump) jump_due.push_back(s);
           mode = MODE_SAFE_ANCHOR;
           jump_event = 1'b1;
-          complete_at[0] = -1;
-          complete_at[1] = -1;
+          settle_until[0] = -1;
+          settle_until[1] = -1;
           if (run != null) begin
             run_anchor = ANCHOR_WAIT;
             run_epoch = s;
@@ -735,7 +736,7 @@ package egress_port_model_pkg;
       reach_cut = s;
       pend = null;
       pend_anchor = ANCHOR_NONE;
-      complete_at[CLIENT_PEND] = -1;
+      settle_until[CLIENT_PEND] = -1;
       if (mode == MODE_FIRST) mode = MODE_IDLE;
       if ((mode == MODE_SAFE_ANCHOR || mode == MODE_SAFE_READY) && run == null) mode = MODE_IDLE;
       anchors_check();
@@ -875,6 +876,34 @@ package egress_port_model_pkg;
         h_win[h][v] = win[v];
         h_wdef[h][v] = wdef[v];
       end
+
+      // The same sample with the anchors that are still settling not yet ended
+      h_alt[h] = 1'b0;
+      h_mode_alt[h] = mode;
+      if (settle_until[0] >= s || settle_until[1] >= s) begin
+        anchor_e keep_run;
+        anchor_e keep_pend;
+        port_mode_e keep_mode;
+        longint alt_win[MAX_VCS];
+        bit alt_def[MAX_VCS];
+        bit alt_bounded;
+        keep_run = run_anchor;
+        keep_pend = pend_anchor;
+        keep_mode = mode;
+        for (int client = 0; client < 2; client++) begin
+          if (settle_until[client] < s) continue;
+          if (client == CLIENT_RUN && run_anchor == ANCHOR_DONE) run_anchor = ANCHOR_WAIT;
+          if (client == CLIENT_PEND && pend_anchor == ANCHOR_DONE) pend_anchor = ANCHOR_WAIT;
+          if (settle_ready[client] && mode == MODE_SAFE_READY) mode = MODE_SAFE_ANCHOR;
+        end
+        windows(s, alt_win, alt_def, alt_bounded);
+        h_alt[h] = 1'b1;
+        h_mode_alt[h] = mode;
+        for (int v = 0; v < MAX_VCS; v++) h_win_alt[h][v] = alt_def[v] ? alt_win[v] : -1;
+        run_anchor = keep_run;
+        pend_anchor = keep_pend;
+        mode = keep_mode;
+      end
     endfunction
 
     // Checks of the port outputs of cycle c against this hypothesis
@@ -908,7 +937,10 @@ package egress_port_model_pkg;
 
       // Status within the slack
       ok = 1'b0;
-      for (int j = c - SLACK; j <= c; j++) if (int'(h_mode[hi(j)]) == log.mode[i]) ok = 1'b1;
+      for (int j = c - SLACK; j <= c; j++) begin
+        if (int'(h_mode[hi(j)]) == log.mode[i]) ok = 1'b1;
+        if (h_alt[hi(j)] && int'(h_mode_alt[hi(j)]) == log.mode[i]) ok = 1'b1;
+      end
       if (!ok)
         fail($sformatf("cycle %0d: mode %0d, expected %s", c, log.mode[i],
                        h_mode[hi(c-2)].name()));
@@ -932,12 +964,15 @@ package egress_port_model_pkg;
 
       // Grant, fit and drop enables
       flags_ok = 1'b0;
-      for (int j = c - SLACK; j <= c; j++) begin
+      for (int jj = 2 * (c - SLACK); jj <= 2 * c + 1; jj++) begin
         port_mode_e m;
         bit want_grant;
         bit want_fit;
         bit want_drop;
-        m = h_mode[hi(j)];
+        int j;
+        j = jj / 2;
+        if (jj % 2 && !h_alt[hi(j)]) continue;
+        m = jj % 2 ? h_mode_alt[hi(j)] : h_mode[hi(j)];
         want_grant = m != MODE_SAFE_ANCHOR;
         want_fit = fit_mode(m);
         want_drop = m inside {MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY}
@@ -971,9 +1006,14 @@ package egress_port_model_pkg;
       end
 
       // Windows: the value of one of the three samples before, and never past the close. The
-      // first windows after the fit check turns on, also in SAFE_READY, may still be 0.
+      // first windows after the fit check turns on, also in SAFE_READY, may still be 0. A
+      // window may also be measured from the time of an earlier of those samples, which only
+      // makes it shorter than that sample's own.
       fresh = 1'b0;
-      for (int j = c - SLACK - 2; j <= c; j++) if (!fit_mode(h_mode[hi(j)])) fresh = 1'b1;
+      for (int j = c - SLACK - 2; j <= c; j++) begin
+        if (!fit_mode(h_mode[hi(j)])) fresh = 1'b1;
+        if (h_alt[hi(j)] && !fit_mode(h_mode_alt[hi(j)])) fresh = 1'b1;
+      end
       for (int v = 0; v < num_vcs; v++) begin
         bit all_open;
         all_open = seen_gate[v];
@@ -983,7 +1023,21 @@ package egress_port_model_pkg;
         if (all_open) begin
           window_checks++;
           ok = fresh && log.window[i][v] == 0;
-          for (int j = c - 3; j <= c - 1; j++) if (h_win[hi(j)][v] == log.window[i][v]) ok = 1'b1;
+          for (int j = c - 3; j <= c - 1; j++) begin
+            if (h_win[hi(j)][v] == log.window[i][v]) ok = 1'b1;
+            if (h_alt[hi(j)] && h_win_alt[hi(j)][v] == log.window[i][v]) ok = 1'b1;
+            if (h_win[hi(j)][v] != 0 && h_win[hi(j)][v] != WINDOW_MAX) begin
+              for (int b = c - 3; b < j; b++) begin
+                longint rebased;
+                rebased = h_win[hi(j)][v] + log.cum[log.at(j)] - log.cum[log.at(b)];
+                if (rebased > WINDOW_MAX) rebased = WINDOW_MAX;
+                if (rebased == log.window[i][v]) begin
+                  ok = 1'b1;
+                  rebased_windows++;
+                end
+              end
+            end
+          end
           if (!ok)
             fail($sformatf(
                  "cycle %0d: window[%0d] %0d, expected %0d, %0d or %0d (samples of cycles %0d to %0d, %s)",

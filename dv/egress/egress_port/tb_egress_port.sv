@@ -15,7 +15,7 @@ module tb_egress_port #(
 
   // The model steps a cycle this many cycles late, so that it sees the samples and commands
   // that follow a completion or a swap
-  localparam int MODEL_LAG = 10;
+  localparam int MODEL_LAG = 28;
   localparam int MAX_ERRORS = 20;
   localparam int MAX_HYPOTHESES = 160;
   localparam int CHECK_FROM = 12;
@@ -764,8 +764,8 @@ module tb_egress_port #(
                 $sformatf("run table reads %0d for %0d started entries", table_reads,
                           m.entries_started));
     foreach (m.choices[k]) $display("model choice: %s", m.choices[k]);
-    $display("%s: %0d cycles, %0d gate checks, %0d window checks, %0d window bounds, %0d swaps, %0d resumptions, %0d entries, %0d list reads, %0d hypotheses at the end",
-             test, cycle, m.gate_checks, m.window_checks, m.window_bounds, m.swaps,
+    $display("%s: %0d cycles, %0d gate checks, %0d window checks (%0d from an earlier sample's time), %0d window bounds, %0d swaps, %0d resumptions, %0d entries, %0d list reads, %0d hypotheses at the end",
+             test, cycle, m.gate_checks, m.window_checks, m.rebased_windows, m.window_bounds, m.swaps,
              m.resumptions, m.entries_started, list_reads, hyps.size());
   endtask
 
