@@ -894,11 +894,12 @@ package egress_port_model_pkg;
           if (settle_until[client] < s) continue;
           if (client == CLIENT_RUN && run_anchor == ANCHOR_DONE) run_anchor = ANCHOR_WAIT;
           if (client == CLIENT_PEND && pend_anchor == ANCHOR_DONE) pend_anchor = ANCHOR_WAIT;
-          if (settle_ready[client] && mode == MODE_SAFE_READY) mode = MODE_SAFE_ANCHOR;
+          if (settle_ready[client] && keep_mode == MODE_SAFE_READY) h_mode_alt[h] = MODE_SAFE_ANCHOR;
         end
+
+        // The windows may follow the mode by a few cycles, so the mode stays as it is here
         windows(s, alt_win, alt_def, alt_bounded);
         h_alt[h] = 1'b1;
-        h_mode_alt[h] = mode;
         for (int v = 0; v < MAX_VCS; v++) h_win_alt[h][v] = alt_def[v] ? alt_win[v] : -1;
         run_anchor = keep_run;
         pend_anchor = keep_pend;
@@ -1026,7 +1027,9 @@ package egress_port_model_pkg;
           for (int j = c - 3; j <= c - 1; j++) begin
             if (h_win[hi(j)][v] == log.window[i][v]) ok = 1'b1;
             if (h_alt[hi(j)] && h_win_alt[hi(j)][v] == log.window[i][v]) ok = 1'b1;
-            if (h_win[hi(j)][v] != 0 && h_win[hi(j)][v] != WINDOW_MAX) begin
+          end
+          for (int j = c - 3; j <= c - 1; j++) begin
+            if (!ok && h_win[hi(j)][v] != 0 && h_win[hi(j)][v] != WINDOW_MAX) begin
               for (int b = c - 3; b < j; b++) begin
                 longint rebased;
                 rebased = h_win[hi(j)][v] + log.cum[log.at(j)] - log.cum[log.at(b)];

@@ -529,12 +529,16 @@ task automatic test_jump_pending();
   set_enable(1'b1);
   start_running(random_list(1000, 8));
   for (int k = 0; k < 8; k++) begin
+    int ahead;
     rem_wait_max = $urandom_range(80, 0);
     l = random_list(cycles[$urandom_range(2, 0)], 6);
-    commit_ahead(l, $urandom_range(6000, 1500));
-    run($urandom_range(1500, 100));
+    ahead = $urandom_range(6000, 1500);
+    commit_ahead(l, ahead);
+
+    // Jump before the change time, mostly after the pending anchor
+    run($urandom_range(ahead / 2, 20));
     time_jump_by($urandom_range(4000, 0) - 1000);
-    wait_swap(20_000);
+    wait_idle_commit(20_000);
     run(500);
   end
 endtask
