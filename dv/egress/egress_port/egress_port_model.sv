@@ -306,7 +306,7 @@ package egress_port_model_pkg;
     bit h_wdef[HIST][MAX_VCS];
     bit h_alt[HIST];
     port_mode_e h_mode_alt[HIST];
-    longint h_win_alt[HIST][MAX_VCS];
+    longint h_win_alt[HIST][3][MAX_VCS];
     logic [MASK_W-1:0] h_safe[HIST];
 
     // Reach of windows in cumulative ns, checked when the VC closes
@@ -877,33 +877,33 @@ package egress_port_model_pkg;
         h_wdef[h][v] = wdef[v];
       end
 
-      // The same sample with the anchors that are still settling not yet ended
+      // The same sample with any of the anchors that are still settling not yet ended. The
+      // windows may follow the mode by a few cycles, so the mode stays as it is for them.
       h_alt[h] = 1'b0;
       h_mode_alt[h] = mode;
       if (settle_until[0] >= s || settle_until[1] >= s) begin
         anchor_e keep_run;
         anchor_e keep_pend;
-        port_mode_e keep_mode;
         longint alt_win[MAX_VCS];
         bit alt_def[MAX_VCS];
         bit alt_bounded;
         keep_run = run_anchor;
         keep_pend = pend_anchor;
-        keep_mode = mode;
-        for (int client = 0; client < 2; client++) begin
-          if (settle_until[client] < s) continue;
-          if (client == CLIENT_RUN && run_anchor == ANCHOR_DONE) run_anchor = ANCHOR_WAIT;
-          if (client == CLIENT_PEND && pend_anchor == ANCHOR_DONE) pend_anchor = ANCHOR_WAIT;
-          if (settle_ready[client] && keep_mode == MODE_SAFE_READY) h_mode_alt[h] = MODE_SAFE_ANCHOR;
-        end
-
-        // The windows may follow the mode by a few cycles, so the mode stays as it is here
-        windows(s, alt_win, alt_def, alt_bounded);
         h_alt[h] = 1'b1;
-        for (int v = 0; v < MAX_VCS; v++) h_win_alt[h][v] = alt_def[v] ? alt_win[v] : -1;
-        run_anchor = keep_run;
-        pend_anchor = keep_pend;
-        mode = keep_mode;
+        for (int client = 0; client < 2; client++) begin
+          if (settle_until[client] >= s && settle_ready[client] && mode == MODE_SAFE_READY)
+            h_mode_alt[h] = MODE_SAFE_ANCHOR;
+        end
+        for (int subset = 1; subset <= 3; subset++) begin
+          if (subset[CLIENT_RUN] && settle_until[CLIENT_RUN] >= s && run_anchor == ANCHOR_DONE)
+            run_anchor = ANCHOR_WAIT;
+          if (subset[CLIENT_PEND] && settle_until[CLIENT_PEND] >= s && pend_anchor == ANCHOR_DONE)
+            pend_anchor = ANCHOR_WAIT;
+          windows(s, alt_win, alt_def, alt_bounded);
+          for (int v = 0; v < MAX_VCS; v++) h_win_alt[h][subset-1][v] = alt_def[v] ? alt_win[v] : -1;
+          run_anchor = keep_run;
+          pend_anchor = keep_pend;
+        end
       end
     endfunction
 
@@ -1026,7 +1026,8 @@ package egress_port_model_pkg;
           ok = fresh && log.window[i][v] == 0;
           for (int j = c - 3; j <= c - 1; j++) begin
             if (h_win[hi(j)][v] == log.window[i][v]) ok = 1'b1;
-            if (h_alt[hi(j)] && h_win_alt[hi(j)][v] == log.window[i][v]) ok = 1'b1;
+            for (int a = 0; a < 3; a++)
+              if (h_alt[hi(j)] && h_win_alt[hi(j)][a][v] == log.window[i][v]) ok = 1'b1;
           end
           for (int j = c - 3; j <= c - 1; j++) begin
             if (!ok && h_win[hi(j)][v] != 0 && h_win[hi(j)][v] != WINDOW_MAX) begin
