@@ -74,6 +74,9 @@ module tb_egress_selector #(
   int grants_by_vc[MAX_VCS];
   int exact_cycles = 0;
   int loose_cycles = 0;
+  int ready_full_cycles = 0;
+  int stray_dones = 0;
+  int heads_withdrawn = 0;
   int trace_from = -1;
   int trace_to = -1;
 
@@ -380,6 +383,11 @@ module tb_egress_selector #(
   function automatic void update_state(input int g);
     int i;
     i = at(g);
+    if (r_ready[i] && r_inflight[i] >= INFLIGHT_DEPTH) ready_full_cycles++;
+    if (r_done[i] && fl_vc.size() == 0) stray_dones++;
+    for (int v = 0; v < NUM_VCS; v++)
+      if (r_hv[at(g-1)][v] && !r_hv[i][v] && !(r_out[at(g-1)] != OUT_NONE && r_out_vc[at(g-1)] == v))
+        heads_withdrawn++;
     foreach (fl_vc[k]) if (!r_gate[i][fl_vc[k]]) fl_closed[k] = 1'b1;
     if (r_done[i] && fl_vc.size() > 0) begin
       if (fl_closed[0]) begin
@@ -687,6 +695,8 @@ module tb_egress_selector #(
     run(20);
     $display("%s: %0d cycles, %0d grants, %0d drops, %0d overruns, %0d cycles checked exactly, %0d with a choice of readings",
              test, cycle, grants_total, drops_total, overruns_total, exact_cycles, loose_cycles);
+    $display("%s: %0d heads withdrawn, %0d done strobes with nothing in flight, %0d ready cycles with four in flight",
+             test, heads_withdrawn, stray_dones, ready_full_cycles);
     if (failures == 0) $display("TEST PASSED: %s, %0d checks", test, checks);
     else $display("TEST FAILED: %s, %0d errors", test, failures);
     $finish;
