@@ -252,6 +252,7 @@ task automatic test_swap_times();
   longint s;
   longint n;
   set_enable(1'b1);
+  noise_pct = 2;
   start_running(random_list(1000, 8));
   run(1000);
 
@@ -414,6 +415,7 @@ endtask
 
 task automatic test_jump_running();
   set_enable(1'b1);
+  noise_pct = 2;
   start_running(random_list(1000, 8));
   run(1000);
 
@@ -577,6 +579,7 @@ endtask
 task automatic test_cycle_1us();
   sched_list l;
   time_jump(gen_sec, 999_996_000);
+  noise_pct = 2;
   set_enable(1'b1);
   l = uniform_list(1000, 8, 125);
   l.phase = 999;
@@ -594,6 +597,7 @@ endtask
 task automatic test_sec_steps();
   sched_list l;
   set_enable(1'b1);
+  noise_pct = 2;
   start_running(random_list(1000, 8));
   time_sec_step(2);
   run(500);
