@@ -14,9 +14,9 @@ package egress_port_model_pkg;
   localparam int SLACK = 6;
   localparam int PULSE_SLACK = 5;
 
-  // Cycles from a remainder completion to the end of its anchor, which the specification leaves
-  // to the design. Until then the port may still show the windows and mode of the anchor in
-  // progress, and the grid start it finds is that of the sample current when it ends.
+  // Cycles that we allow from a remainder completion to the end of its anchor. Until then the
+  // port may still show the windows and mode of the anchor in progress, and the grid start it
+  // finds is that of the sample current when it ends.
   localparam int SETTLE = 24;
 
   localparam int CLIENT_RUN = 0;
@@ -253,7 +253,7 @@ package egress_port_model_pkg;
     endfunction
   endclass
 
-  // One hypothesis of the port's state; ambiguous points of the specification fork it
+  // One hypothesis of the port's state; points where the port may take either way fork it
   class port_model;
     port_log log;
     int num_vcs;

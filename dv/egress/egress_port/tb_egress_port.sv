@@ -438,7 +438,7 @@ module tb_egress_port #(
     end
   endtask
 
-  // Model: every hypothesis steps, forks where the specification leaves a choice, and
+  // Model: every hypothesis steps, forks where the port may take either way, and
   // survives only while the port matches it
   function automatic void model_step(input int s);
     port_model grown[$];

@@ -263,7 +263,7 @@ module tb_egress_selector #(
     return 1'b1;
   endfunction
 
-  // Every winner that the readings left open by the specification allow: configuration
+  // Every winner that an open point of the timing allows: configuration
   // within its settling time, fit_en of the ranking cycle or of the window's, a full
   // in-flight queue in the ranking or only at the grant, and longest runs up to RUN_AGE old
   function automatic void rank_all(input int r);
