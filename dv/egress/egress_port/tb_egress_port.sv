@@ -508,19 +508,30 @@ module tb_egress_port #(
     end
   endfunction
 
+  // Every cycle's stimulus, observation and model step. The test program changes the
+  // shadows and requests between cycles and waits with tick().
+  bit cycles_on = 1'b0;
+
+  always begin : cycle_loop
+    @(posedge clk);
+    if (cycles_on) begin
+      #1;
+      cycle++;
+      drive_time(cycle);
+      drive_regs(cycle);
+      #2;
+      observe(cycle);
+      if (cycle > MODEL_LAG) model_step(cycle - MODEL_LAG);
+      if (cycle > cycle_limit) begin
+        $display("TEST FAILED: %s, watchdog at %0d cycles", test, cycle);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
   task automatic tick();
     @(posedge clk);
-    #1;
-    cycle++;
-    drive_time(cycle);
-    drive_regs(cycle);
-    #2;
-    observe(cycle);
-    if (cycle > MODEL_LAG) model_step(cycle - MODEL_LAG);
-    if (cycle > cycle_limit) begin
-      $display("TEST FAILED: %s, watchdog at %0d cycles", test, cycle);
-      $fatal(1, "watchdog");
-    end
+    #4;
   endtask
 
   task automatic run(input int cycles);
@@ -783,6 +794,7 @@ module tb_egress_port #(
       sample.sec_cmp[p] = '0;
       sample.change_sec[p] = '0;
     end
+    cycles_on = 1'b1;
     reset_block();
     run_test(test);
     finish();

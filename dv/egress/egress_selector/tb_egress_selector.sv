@@ -198,63 +198,52 @@ module tb_egress_selector #(
     return 1'b1;
   endfunction
 
-  // The winner that ranking cycle r picks for cycle r + 1, under one reading of the timing
-  function automatic choice_t rank(input int r, input int cfg_cycle, input bit fit_late,
-                                   input bit full_excludes, input int run_cycle);
+  // What VC v may do in cycle r + 1 as ranked in cycle r, under one reading of the timing
+  function automatic out_e vc_kind(input int r, input int v, input int cfg_cycle,
+                                   input bit fit_late, input bit full_excludes,
+                                   input int run_cycle);
     int i;
     int ic;
     int il;
-    choice_t best;
-    int best_prio;
     int inflight_next;
+    bit valid;
+    int len;
+    int id;
+    bit own;
+    longint own_dur;
+    longint used_dur;
+    bit drop_ok;
+    bit fit_ok;
+    bit fit_on;
     i = at(r);
     ic = at(cfg_cycle);
     il = at(run_cycle);
-    best.kind = OUT_NONE;
-    best.vc = -1;
-    best_prio = -1;
     inflight_next = r_inflight[i] + (r_out[i] == OUT_GRANT ? 1 : 0)
         - (r_done[i] && r_inflight[i] > 0 ? 1 : 0);
-    for (int step = 1; step <= NUM_VCS; step++) begin
-      int v;
-      bit valid;
-      int len;
-      int id;
-      bit own;
-      longint own_dur;
-      longint used_dur;
-      bit drop_ok;
-      bit fit_ok;
-      bit grant_ok;
-      bit fit_on;
-      v = (last_vc + step) % NUM_VCS;
-      if (r_out[i] != OUT_NONE && r_out_vc[i] == v) begin
-        valid = r_nv[i][v];
-        len = r_nl[i][v];
-        id = r_nid[i][v];
-      end else begin
-        valid = r_hv[i][v];
-        len = r_hl[i][v];
-        id = r_hid[i][v];
-      end
-      if (!valid) continue;
-      own = seen_since.exists(id) && seen_since[id] <= r - 3;
-      own_dur = longint'(len) * r_byte_time[ic][r_rate[i]] + (r_overhead[ic] << BYTE_FRAC_W);
-      used_dur = own ? own_dur
-          : longint'(MAX_FRAME_LEN) * r_byte_time[ic][r_rate[i]] + (r_overhead[ic] << BYTE_FRAC_W);
-      drop_ok = r_drop_en[i] && own && r_longest[il][v] != 0 && r_longest[il][v] != RUN_SAT
-          && own_dur > ((longint'(r_longest[il][v]) << r_shift[il]) << BYTE_FRAC_W);
-      fit_on = fit_late ? r_fit_en[at(r-1)] : r_fit_en[i];
-      fit_ok = !fit_on || used_dur + MARGIN <= (r_window[at(r-1)][v] << BYTE_FRAC_W);
-      grant_ok = r_gate[i][v] && r_grant_en[i] && fit_ok && (!full_excludes || inflight_next < 4);
-      if (!drop_ok && !grant_ok) continue;
-      if (r_prio[ic][v] > best_prio) begin
-        best_prio = r_prio[ic][v];
-        best.vc = v;
-        best.kind = drop_ok ? OUT_DROP : OUT_GRANT;
-      end
+
+    // A VC that goes in cycle r shows its second frame next
+    if (r_out[i] != OUT_NONE && r_out_vc[i] == v) begin
+      valid = r_nv[i][v];
+      len = r_nl[i][v];
+      id = r_nid[i][v];
+    end else begin
+      valid = r_hv[i][v];
+      len = r_hl[i][v];
+      id = r_hid[i][v];
     end
-    return best;
+    if (!valid) return OUT_NONE;
+    own = seen_since.exists(id) && seen_since[id] <= r - 3;
+    own_dur = longint'(len) * r_byte_time[ic][r_rate[i]] + (r_overhead[ic] << BYTE_FRAC_W);
+    used_dur = own ? own_dur
+        : longint'(MAX_FRAME_LEN) * r_byte_time[ic][r_rate[i]] + (r_overhead[ic] << BYTE_FRAC_W);
+    drop_ok = r_drop_en[i] && own && r_longest[il][v] != 0 && r_longest[il][v] != RUN_SAT
+        && own_dur > ((longint'(r_longest[il][v]) << r_shift[il]) << BYTE_FRAC_W);
+    if (drop_ok) return OUT_DROP;
+    fit_on = fit_late ? r_fit_en[at(r-1)] : r_fit_en[i];
+    fit_ok = !fit_on || used_dur + MARGIN <= (r_window[at(r-1)][v] << BYTE_FRAC_W);
+    if (r_gate[i][v] && r_grant_en[i] && fit_ok && (!full_excludes || inflight_next < 4))
+      return OUT_GRANT;
+    return OUT_NONE;
   endfunction
 
   function automatic bit same_runs(input int a, input int b);
@@ -263,25 +252,65 @@ module tb_egress_selector #(
     return 1'b1;
   endfunction
 
-  // Every winner that an open point of the timing allows: configuration
-  // within its settling time, fit_en of the ranking cycle or of the window's, a full
-  // in-flight queue in the ranking or only at the grant, and longest runs up to RUN_AGE old
+  function automatic bit same_durations(input int a, input int b);
+    if (r_overhead[at(a)] != r_overhead[at(b)]) return 1'b0;
+    for (int k = 0; k < NUM_RATES; k++) if (r_byte_time[at(a)][k] != r_byte_time[at(b)][k]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit same_priorities(input int a, input int b);
+    for (int v = 0; v < NUM_VCS; v++) if (r_prio[at(a)][v] != r_prio[at(b)][v]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void add_choice(input out_e kind, input int vc);
+    choice_t c;
+    c.kind = kind;
+    c.vc = kind == OUT_NONE ? -1 : vc;
+    foreach (cands[k]) if (cands[k].kind == c.kind && cands[k].vc == c.vc) return;
+    cands.push_back(c);
+  endfunction
+
+  // Every winner that an open point of the timing allows: fit_en of the ranking cycle or of
+  // the window's, and a full in-flight queue in the ranking or only at the grant. Durations
+  // within CFG_SETTLE cycles of a register change and longest runs up to RUN_AGE old may
+  // differ from VC to VC, so a VC may win while every VC above it can still be ineligible.
   function automatic void rank_all(input int r);
+    int dur_cycles[$];
+    int run_cycles[$];
+    int prio_cycles[$];
     cands.delete();
-    for (int age = 0; age <= CFG_SETTLE; age++) begin
-      if (age > 0 && same_cfg(r - age, r - age + 1)) continue;
-      for (int run_age = 0; run_age <= RUN_AGE; run_age++) begin
-        if (run_age > 0 && same_runs(r - run_age, r - run_age + 1)) continue;
-        for (int late = 0; late < 2; late++) begin
-          for (int full = 0; full < 2; full++) begin
-            choice_t c;
-            bit dup;
-            c = rank(r, r - age, late, full, r - run_age);
-            dup = 1'b0;
-            foreach (cands[k]) if (cands[k].kind == c.kind && cands[k].vc == c.vc) dup = 1'b1;
-            if (!dup) cands.push_back(c);
+    for (int age = 0; age <= CFG_SETTLE; age++)
+      if (age == 0 || !same_durations(r - age, r - age + 1)) dur_cycles.push_back(r - age);
+    for (int age = 0; age <= RUN_AGE; age++)
+      if (age == 0 || !same_runs(r - age, r - age + 1)) run_cycles.push_back(r - age);
+    for (int age = 0; age <= CFG_SETTLE; age++)
+      if (age == 0 || !same_priorities(r - age, r - age + 1)) prio_cycles.push_back(r - age);
+    foreach (prio_cycles[p]) begin
+      for (int late = 0; late < 2; late++) begin
+        if (late && r_fit_en[at(r)] == r_fit_en[at(r-1)]) continue;
+        for (int full = 0; full < 2; full++) begin
+          bit stopped;
+          stopped = 1'b0;
+          for (int level = 7; level >= 0 && !stopped; level--) begin
+            for (int step = 1; step <= NUM_VCS && !stopped; step++) begin
+              int v;
+              bit every;
+              v = (last_vc + step) % NUM_VCS;
+              if (r_prio[at(prio_cycles[p])][v] != level) continue;
+              every = 1'b1;
+              foreach (dur_cycles[d]) begin
+                foreach (run_cycles[u]) begin
+                  out_e kind;
+                  kind = vc_kind(r, v, dur_cycles[d], late, full, run_cycles[u]);
+                  if (kind == OUT_NONE) every = 1'b0;
+                  else add_choice(kind, v);
+                end
+              end
+              if (every) stopped = 1'b1;
+            end
           end
-          if (r_fit_en[at(r)] == r_fit_en[at(r-1)]) break;
+          if (!stopped) add_choice(OUT_NONE, -1);
         end
       end
     end
@@ -578,41 +607,52 @@ module tb_egress_selector #(
              r_shift[i], r_ready[i], r_done[i], r_inflight[i], last_vc, heads);
   endfunction
 
-  task automatic tick();
+  // Every cycle's stimulus, observation and checks. The test program changes the shadows
+  // between cycles and waits with tick().
+  bit cycles_on = 1'b0;
+
+  always begin : cycle_loop
     int i;
     @(posedge clk);
-    #1;
-    cycle++;
-    i = at(cycle);
-    drive_queues(cycle);
-    drive_link(cycle);
-    drive_gates(cycle);
-    drive_cfg(cycle);
-    r_inflight[i] = fl_vc.size();
-    track_frames(cycle);
-    #2;
-    if (grant_valid === 1'b1) begin
-      r_out[i] = grant_drop === 1'b1 ? OUT_DROP : OUT_GRANT;
-      r_out_vc[i] = int'(grant_vc);
-    end else begin
-      r_out[i] = OUT_NONE;
-      r_out_vc[i] = -1;
+    if (cycles_on) begin
+      #1;
+      cycle++;
+      i = at(cycle);
+      drive_queues(cycle);
+      drive_link(cycle);
+      drive_gates(cycle);
+      drive_cfg(cycle);
+      r_inflight[i] = fl_vc.size();
+      track_frames(cycle);
+      #2;
+      if (grant_valid === 1'b1) begin
+        r_out[i] = grant_drop === 1'b1 ? OUT_DROP : OUT_GRANT;
+        r_out_vc[i] = int'(grant_vc);
+      end else begin
+        r_out[i] = OUT_NONE;
+        r_out_vc[i] = -1;
+      end
+      if (rst) begin
+        r_out[i] = OUT_NONE;
+      end else if (cycle >= CHECK_FROM) begin
+        expect_that(!$isunknown(grant_valid), "grant_valid unknown");
+        check_output(cycle);
+        check_rules(cycle);
+        check_events();
+      end
+      if (cycle >= trace_from && cycle <= trace_to) trace(cycle);
+      update_state(cycle);
+      rank_all(cycle);
+      if (cycle > cycle_limit) begin
+        $display("TEST FAILED: %s, watchdog at %0d cycles", test, cycle);
+        $fatal(1, "watchdog");
+      end
     end
-    if (rst) begin
-      r_out[i] = OUT_NONE;
-    end else if (cycle >= CHECK_FROM) begin
-      expect_that(!$isunknown(grant_valid), "grant_valid unknown");
-      check_output(cycle);
-      check_rules(cycle);
-      check_events();
-    end
-    if (cycle >= trace_from && cycle <= trace_to) trace(cycle);
-    update_state(cycle);
-    rank_all(cycle);
-    if (cycle > cycle_limit) begin
-      $display("TEST FAILED: %s, watchdog at %0d cycles", test, cycle);
-      $fatal(1, "watchdog");
-    end
+  end
+
+  task automatic tick();
+    @(posedge clk);
+    #4;
   endtask
 
   task automatic run(input int cycles);
@@ -690,6 +730,7 @@ module tb_egress_selector #(
     link_ready = 1'b0;
     link_done = 1'b0;
     link_rate = '0;
+    cycles_on = 1'b1;
     reset_block();
     run_test(test);
     run(20);
