@@ -14,5 +14,9 @@ rtl/egress/dnd_egress_commit.sv
 rtl/egress/dnd_egress_port.sv
 rtl/egress/dnd_egress_list_ram.sv
 rtl/egress/dnd_egress_selector.sv
+rtl/egress/dnd_egress_regs_counter.sv
+rtl/egress/dnd_egress_regs_axi.sv
+rtl/egress/dnd_egress_regs_port.sv
+rtl/egress/dnd_egress_regs_list.sv
 rtl/egress/dnd_egress_regs.sv
 rtl/egress/dnd_egress_top.sv
