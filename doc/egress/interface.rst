@@ -486,6 +486,19 @@ or cancelled. A write to an entry of the running bank always gets SLVERR. Entrie
 not reset, so software writes every entry of a list before committing it. Registers of a
 port at or above NUM_PORTS, and GRANTS of a VC at or above NUM_VCS, are unmapped.
 
+A COMMIT is checked against CTRL.ENABLE as the same write leaves it. One write of
+ENABLE and COMMIT to a DISABLED port therefore enables it and starts the commit, and a
+write that sets COMMIT and clears ENABLE gets SLVERR. STATUS.ENTRY reads as zero outside
+RUNNING. The priority fields of VCs at or above NUM_VCS read as zero and ignore writes.
+
+A write takes effect in the cycle in which its bvalid rises, and COMMIT and CANCEL reach
+the units as one-cycle commands in that cycle. A write with no strobe set changes
+nothing and gets the response its address would get. A register read returns the
+registers as they are in the cycle after its AR handshake, and its rvalid rises three
+cycles after the handshake at the earliest. A list entry access waits for the list RAM,
+and a list write that leaves some strobes clear reads the entry first and writes the
+merged entry.
+
 Counters are 32 bits and stay at 2^32 - 1 once there. A write with any strobe set
 clears a counter, and an event in the cycle of the clear is lost. SHORT adds the number
 of short intervals of a passed commit. IRQ_STATUS bits are sticky and cleared by writing
