@@ -1,6 +1,10 @@
 // Egress scheduler widths, formats, modes and register map
 package dnd_egress_pkg;
 
+  // The checkers and testbenches take their constants from here too, so the RTL leaves
+  // some unread
+  /* verilator lint_off UNUSEDPARAM */
+
   // Largest sizes the formats and the register map hold; the shipped build uses all of them
   localparam int MAX_PORTS = 8;
   localparam int MAX_VCS = 8;
@@ -162,5 +166,7 @@ package dnd_egress_pkg;
     logic [ENTRY_W-1:0] last;
     logic [NS_W-1:0]    last_interval;
   } bank_facts_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -84,7 +84,7 @@ module dnd_egress_top #(
   dnd_egress_rem_if rem[NUM_CLIENTS] ();
   dnd_egress_port_cfg_if port_cfg[NUM_PORTS] ();
   dnd_egress_commit_if #(.NUM_VCS(NUM_VCS)) commit[NUM_PORTS] ();
-  dnd_egress_gate_if #(.NUM_VCS(NUM_VCS)) gate[NUM_PORTS] ();
+  dnd_egress_gate_if #(.NUM_VCS(NUM_VCS)) gates[NUM_PORTS] ();
   dnd_egress_sel_cfg_if #(.NUM_VCS(NUM_VCS)) sel_cfg[NUM_PORTS] ();
   dnd_egress_mem_if #(
       .ADDR_W(LIST_ADDR_W),
@@ -153,7 +153,7 @@ module dnd_egress_top #(
         .rem_pend(rem[3*port+1].client),
         .list_rd (engine_rd[port].client),
         .table_rd(table_rd[port].client),
-        .gate    (gate[port].port)
+        .gate    (gates[port].port)
     );
 
     dnd_egress_commit #(
@@ -197,13 +197,13 @@ module dnd_egress_top #(
         .link_ready (link_ready[port]),
         .link_done  (link_done[port]),
         .link_rate  (link_rate[port]),
-        .gate       (gate[port].selector),
+        .gate       (gates[port].selector),
         .cfg        (sel_cfg[port].selector)
     );
 
     // Gates show closed and no grant goes out from the moment rst_n falls
     assign grant_valid[port] = selector_grant && !rst;
-    assign gate_mask[port]   = gate[port].gate & {NUM_VCS{!rst}};
+    assign gate_mask[port]   = gates[port].gate & {NUM_VCS{!rst}};
   end
 
   // Registers

@@ -4,11 +4,15 @@ interface dnd_egress_mem_if #(
     parameter int ADDR_W = 6,
     parameter int DATA_W = 64
 );
+  // A read-only client never writes and a write-only server has no grant to wait for, so
+  // some instances leave these unread
+  /* verilator lint_off UNUSEDSIGNAL */
   logic              req;
   logic              we;
   logic [ADDR_W-1:0] addr;
   logic [DATA_W-1:0] wdata;
   logic              gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic              rvalid;
   logic [DATA_W-1:0] rdata;
 

@@ -4,7 +4,10 @@ interface dnd_egress_port_cfg_if;
 
   // Registers to port engine and commit unit
   logic                       enable;
+  // SAFE_MASK keeps eight bits, and a build with fewer VCs reads only its own
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [  MASK_W-1:0] safe_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
   bank_param_t                bank        [NUM_BANKS];
   logic        [    NS_W-1:0] change_ns;
   logic                       commit_req;
