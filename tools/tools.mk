@@ -9,6 +9,10 @@ SIM_PARAM := -G{name}={value}
 # Synthesis lint for make elab: refuses latches, combinational loops, undriven and
 # multiply driven nets under the hand-written-RTL rule set
 ELAB_CMD = gatesyn lint --top dnd_top --rules chip --no-latches --portable
+# The egress build's register files are macros, read from their simulation models as
+# trusted files
+ELAB_EGRESS_CMD = gatesyn lint --top dnd_egress_top --rules chip --no-latches --portable \
+  --ours dv/models/fakeregfile_64x64.sv --ours dv/models/fakeregfile_128x64.sv
 ELAB_PARAM = -G
 
 # A line of this form in a simulator log means the sources did not build
