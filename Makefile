@@ -1,4 +1,5 @@
-# Dornoch-DPLL make targets: lint, test, elab, coverage, formal, mutants (run by CI), model, synth, pnr
+# Dornoch-DPLL and egress scheduler make targets: lint, test, elab, coverage, formal, mutants
+# (run by CI), model, synth, pnr
 include tools/tools.mk
 
 .DEFAULT_GOAL := all
@@ -16,13 +17,24 @@ PARAMS_nodrift := DRIFT_EN=0
 PARAMS_noregen := REGEN_EN=0
 PARAMS_twoport := NUM_PORTS=2
 
+# Egress scheduler: one shipped build and the narrowed build of the proofs, both linted and
+# elaborated. Its register files are macros, so lint reads their simulation models too.
+EGRESS_F := rtl/egress/dnd_egress.f
+EGRESS_MODELS := dv/models/fakeregfile_64x64.sv dv/models/fakeregfile_128x64.sv
+EGRESS_BUILDS := egress egress_narrow
+PARAMS_egress :=
+PARAMS_egress_narrow := NUM_PORTS=2 NUM_VCS=2 LIST_DEPTH=4
+
 UNIT_SUITES := $(patsubst %/tests.txt,%,$(sort $(wildcard dv/unit/*/tests.txt)))
 TOP_SUITES := $(patsubst %/tests.txt,%,$(wildcard dv/top/tests.txt))
+EGRESS_SUITES := $(patsubst %/tests.txt,%,$(sort $(wildcard dv/egress/*/tests.txt)))
 # The top-level suite goes first, because its longest runs set the wall time
-SUITES ?= $(TOP_SUITES) $(UNIT_SUITES)
+SUITES ?= $(TOP_SUITES) $(EGRESS_SUITES) $(UNIT_SUITES)
 
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module dnd_top
 SLANG_LINT := slang --top dnd_top --error-limit=20
+VERILATOR_LINT_EGRESS := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module dnd_egress_top
+SLANG_LINT_EGRESS := slang --top dnd_egress_top --error-limit=20
 
 # Verilator build of a testbench for make coverage, one binary per suite and parameter set.
 # The unit testbenches drive some interface fields from more than one process, and the link
@@ -44,7 +56,7 @@ VERILATOR_LARGE_OPT ?= -O0
 all: lint test elab
 
 # Every RTL file must read as the formatter writes it
-RTL_SOURCES := $(shell cat $(RTL_F))
+RTL_SOURCES := $(shell cat $(RTL_F) $(EGRESS_F) | sort -u)
 
 lint: format-check
 	@set -e; for build in $(BUILDS); do \
@@ -53,6 +65,13 @@ lint: format-check
 	  $(VERILATOR_LINT) $${params:+-G$$params} -f $(RTL_F); \
 	  echo "lint: $$build (slang)"; \
 	  $(SLANG_LINT) $${params:+-G $$params} -f $(RTL_F); \
+	done
+	@set -e; for build in $(EGRESS_BUILDS); do \
+	  case $$build in egress) params="$(PARAMS_egress)";; egress_narrow) params="$(PARAMS_egress_narrow)";; esac; \
+	  echo "lint: $$build (Verilator -Wall)"; \
+	  $(VERILATOR_LINT_EGRESS) $$(for p in $$params; do echo -G$$p; done) -f $(EGRESS_F) $(EGRESS_MODELS); \
+	  echo "lint: $$build (slang)"; \
+	  $(SLANG_LINT_EGRESS) $$(for p in $$params; do echo -G $$p; done) -f $(EGRESS_F) $(EGRESS_MODELS); \
 	done
 
 format-check:
@@ -76,6 +95,11 @@ elab:
 	  case $$build in default) params="";; nodrift) params="$(PARAMS_nodrift)";; noregen) params="$(PARAMS_noregen)";; twoport) params="$(PARAMS_twoport)";; esac; \
 	  echo "elab: $$build"; \
 	  $(ELAB_CMD) $${params:+$(ELAB_PARAM) $$params} -f $(RTL_F); \
+	done
+	@set -e; for build in $(EGRESS_BUILDS); do \
+	  case $$build in egress) params="$(PARAMS_egress)";; egress_narrow) params="$(PARAMS_egress_narrow)";; esac; \
+	  echo "elab: $$build"; \
+	  $(ELAB_EGRESS_CMD) $$(for p in $$params; do echo $(ELAB_PARAM) $$p; done) -f $(EGRESS_F); \
 	done
 
 # Runs every listed test under Verilator, then checks the merged RTL coverage and the cover
