@@ -49,6 +49,25 @@ UNITS = {
     "rtl/servo/dnd_source_select": "source_select",
     "rtl/regen/": "regenerator",
     "rtl/regs/": "regs",
+    "rtl/egress/dnd_egress_time": "egress_time",
+    "rtl/egress/dnd_egress_remainder": "egress_remainder",
+    "rtl/egress/dnd_egress_commit": "egress_commit",
+    "rtl/egress/dnd_egress_port": "egress_port",
+    "rtl/egress/dnd_egress_list_ram": "egress_list_ram",
+    "rtl/egress/dnd_egress_selector": "egress_selector",
+    "rtl/egress/dnd_egress_regs": "egress_regs",
+}
+
+# Suite that must catch a unit's faults: the unit's own testbench where it has one, else
+# the top-level suite of its block
+SUITES = {
+    "egress_time": "dv/egress/egress_top",
+    "egress_remainder": "dv/egress/egress_top",
+    "egress_commit": "dv/egress/egress_top",
+    "egress_port": "dv/egress/egress_port",
+    "egress_list_ram": "dv/egress/egress_top",
+    "egress_selector": "dv/egress/egress_selector",
+    "egress_regs": "dv/egress/egress_regs",
 }
 
 
@@ -103,9 +122,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="dornoch")
+    parser.add_argument("--filelist", default="rtl/dnd.f", help="file list of the block to draw from")
     args = parser.parse_args()
 
-    files = [line.strip() for line in (ROOT / "rtl/dnd.f").read_text().splitlines() if line.strip()]
+    files = [line.strip() for line in (ROOT / args.filelist).read_text().splitlines()
+             if line.strip()]
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
     next_id = len(existing) + 1
@@ -123,7 +144,7 @@ def main():
             line = (ROOT / path).read_text().splitlines()[int(number) - 1]
             mutated = line.replace(old, new, 1)
             table.write(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{line.strip()}\t"
-                        f"{mutated.strip()}\tdv/unit/{unit}\n")
+                        f"{mutated.strip()}\t{SUITES.get(unit, f'dv/unit/{unit}')}\n")
             next_id += 1
     print(f"{len(drawn)} rows added to {TABLE.relative_to(ROOT)}")
 
