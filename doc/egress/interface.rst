@@ -355,7 +355,15 @@ frame. A change of link_rate holds grants and drops in the cycle of the change a
 next, and every frame then counts as first seen in the cycle of the change.
 
 A head is dropped when its VC's longest run in the running list is neither 0 nor 255
-and its duration exceeds that run in ns. Such a frame could never fit. Drops apply in
+and its duration plus DROP_MARGIN exceeds that run in ns, where DROP_MARGIN is
+FIT_MARGIN + 32 ns + one run unit (2^RUN_SHIFT ns). The fit check wants 64 ns beyond the
+duration, the first window of an entry comes from a sample up to 7 ns past its start and
+is used up to eight cycles later, and the run table rounds every run down to its unit.
+So a head that is not dropped fits the window at the start of its VC's longest run, and
+one that is dropped would fit no window, or one only a few ns wider than it. For
+example, with a 16 ns unit and a longest run of 1,008 ns, heads up to 895 ns are kept.
+The drop rule uses the longest runs of the list that gate_mask shows, so no drop is
+given in the four cycles after a swap or a resumption. Drops apply in
 RUNNING, SAFE_ANCHOR and SAFE_READY while the port has a running list (a port that was
 FIRST before a jump has none), need neither an open gate nor link_ready, count in
 DROPS and set the DROP cause. A VC that is closed in the whole list (longest run 0)
