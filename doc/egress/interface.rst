@@ -361,7 +361,7 @@ duration, the first window of an entry comes from a sample up to 7 ns past its s
 is used up to eight cycles later, and the run table rounds every run down to its unit.
 So a head that is not dropped fits the window at the start of its VC's longest run, and
 one that is dropped would fit no window, or one only a few ns wider than it. For
-example, with a 16 ns unit and a longest run of 1,008 ns, heads up to 895 ns are kept.
+example, with a 16 ns unit and a longest run of 1,008 ns, heads up to 896 ns are kept.
 The drop rule uses the longest runs of the list that gate_mask shows, so no drop is
 given in the four cycles after a swap or a resumption. Drops apply in
 RUNNING, SAFE_ANCHOR and SAFE_READY while the port has a running list (a port that was
