@@ -82,8 +82,14 @@ module dnd_egress_time_chk
     past_rst <= rst;
   end
 
+  // past_rst means nothing at the first edge, which has no cycle before it
+  logic started = 1'b0;
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
   a_reset :
-  assert property (@(posedge clk) past_rst |-> sample_jump && !sample_valid)
+  assert property (@(posedge clk) started && past_rst |-> sample_jump && !sample_valid)
   else $error("egress time: sample valid or no jump in reset");
 
   a_valid :
