@@ -21,8 +21,12 @@ package dnd_egress_tb_pkg;
   // the fit margin, and as possibly eligible down to 8 ns below it
   localparam int SLACK_NS = 8;
 
-  // A link_rate change reaches the durations within two cycles
-  localparam int RATE_CYCLES = 2;
+  // Durations use the link_rate of the grant cycle; a change holds grants for two cycles
+  localparam int RATE_CYCLES = 0;
+  localparam int RATE_HOLD = 2;
+
+  // A frame in place this many cycles is checked with its own duration
+  localparam int SEEN_CYCLES = 4;
 
   // Records wait this many cycles before the model takes them, so that every bus write
   // is known before the first cycle it may act on
@@ -368,7 +372,14 @@ package dnd_egress_tb_pkg;
       end
       if (anchor == 2 && run_found != o.run_found) return 0;
       if (swaps != o.swaps || jumps != o.jumps || causes != o.causes) return 0;
-      if (gate_at != o.gate_at || mode_at != o.mode_at || list_at != o.list_at) return 0;
+      if (gate_at != o.gate_at || list_at != o.list_at) return 0;
+
+      // An anchor that finished a cycle earlier only allows more, so the two are one
+      for (int i = 0; i < RING; i++) begin
+        port_mode_e a = mode_at[i] == MODE_SAFE_ANCHOR ? MODE_SAFE_READY : mode_at[i];
+        port_mode_e b = o.mode_at[i] == MODE_SAFE_ANCHOR ? MODE_SAFE_READY : o.mode_at[i];
+        if (a != b) return 0;
+      end
       return 1;
     endfunction
 
@@ -736,6 +747,11 @@ package dnd_egress_tb_pkg;
       return longint'(len) * longint'(byte_time[p][rate][15:0]) + (longint'(overhead[p][15:0]) << 8);
     endfunction
 
+    // Cycles since a frame was first seen; a link_rate change makes every frame new
+    function longint age_of(int p, int v, cycle_record r);
+      return min2(r.head_age[p][v], r.cycle - rate_changed[p]);
+    endfunction
+
     function int edit_bank(int p);
       return hyps[p][0].run_bank ^ 1;
     endfunction
@@ -811,6 +827,7 @@ package dnd_egress_tb_pkg;
     function void process_port(int p, cycle_record r);
       longint t = r.cycle;
       port_state out[$];
+      port_state later[$];
       port_state alive[$];
       port_state unique_states[$];
 
@@ -857,11 +874,14 @@ package dnd_egress_tb_pkg;
           end
         end
 
+        // New readings go after the old ones, so that merging keeps the earliest
         foreach (cands[j]) begin
           cands[j].step(t, r.sec, r.ns, r.jump, r.advance, safe_mask[p][MAX_VCS-1:0]);
-          out.push_back(cands[j]);
+          if (j == 0) out.push_back(cands[j]);
+          else later.push_back(cands[j]);
         end
       end
+      foreach (later[i]) out.push_back(later[i]);
       if (disable_from[p] >= 0 && t >= disable_to[p]) begin
         disable_from[p] = -1;
         disable_to[p] = -1;
@@ -968,6 +988,26 @@ package dnd_egress_tb_pkg;
         end
       end
       if (jumped) return;
+
+      // Fit rule: one of the windows the selector may have used holds the frame and margin
+      begin
+        longint best = -1;
+        bit open_check = 0;
+        longint need = shortest;
+        if (age_of(p, v, r) < SEEN_CYCLES) need = max2(need, duration(p, MAX_FRAME_LEN, r.link_rate[p]));
+        for (int k = 2; k <= 10; k++) begin
+          longint w = h.window[(t-k)%RING][v];
+          if (w == NO_CHECK || w == UNKNOWN) open_check = 1;
+          else best = max2(best, w);
+        end
+        if (!open_check && need + (FIT_MARGIN_NS << 8) > (best << 8) && h.death == "") begin
+          h.death = $sformatf({"grant of VC %0d (%0d bytes, checked as %0d/256 ns) with windows of ",
+                               "at most %0d ns in cycles %0d to %0d (%s)"}, v, len, need, best,
+                              t - 10, t - 2, mode_name(h.mode));
+          return;
+        end
+      end
+
       begin
         longint close = h.close_of(v, r.sec, r.ns, safe_mask[p][MAX_VCS-1:0]);
         if (close >= FOREVER) return;
@@ -995,10 +1035,16 @@ package dnd_egress_tb_pkg;
       if (!r.head_valid[p][v])
         error($sformatf("cycle %0d: port %0d %s of VC %0d without head_valid", t, p,
                         r.grant_drop[p] ? "drop" : "grant", v));
+      if (t - rate_changed[p] < RATE_HOLD)
+        error($sformatf("cycle %0d: port %0d %s of VC %0d within two cycles of a link_rate change",
+                        t, p, r.grant_drop[p] ? "drop" : "grant", v));
       if (r.grant_drop[p]) begin
         drops[p]++;
         causes[p][CAUSE_DROP] = 1'b1;
         drop_checks++;
+        if (age_of(p, v, r) < SEEN_CYCLES)
+          error($sformatf("cycle %0d: port %0d drop of VC %0d %0d cycles after its frame was first seen",
+                          t, p, v, age_of(p, v, r)));
         return;
       end
       grants[p][v]++;
@@ -1038,7 +1084,7 @@ package dnd_egress_tb_pkg;
       if (t < release_cycle + HIST) return 0;
       if (t - last_jump < HIST) return 0;
       if (quiet_until[p] >= 0 && t >= quiet_from[p] && t <= quiet_until[p]) return 0;
-      if (t - rate_changed[p] <= RATE_CYCLES + 1) return 0;
+      if (t - rate_changed[p] <= SEEN_CYCLES + 4) return 0;
       h = hyps[p][0];
       for (int k = 1; k < RING - 2; k++) begin
         if (h.mode_at[(t-k)%RING] != h.mode || h.list_at[(t-k)%RING] != h.running) return 0;
@@ -1073,7 +1119,7 @@ package dnd_egress_tb_pkg;
             dropping = 1;
           if (dropping) begin
             r.maybe[p][v] = 1'b1;
-            if (r.head_age[p][v] >= 3) r.must_drop[p][v] = 1'b1;
+            if (age_of(p, v, r) >= SEEN_CYCLES) r.must_drop[p][v] = 1'b1;
             continue;
           end
           if (!r.gate[p][v] || h.mode == MODE_SAFE_ANCHOR) continue;
@@ -1096,7 +1142,7 @@ package dnd_egress_tb_pkg;
             continue;
           end
           if (d + ((FIT_MARGIN_NS - SLACK_NS) << 8) <= (wmax << 8)) r.maybe[p][v] = 1'b1;
-          need = r.head_age[p][v] >= 3 ? d : max2(d, full);
+          need = age_of(p, v, r) >= SEEN_CYCLES ? d : max2(d, full);
           if (need + ((FIT_MARGIN_NS + SLACK_NS) << 8) <= (wmin << 8)) r.sure[p][v] = 1'b1;
         end
       end
@@ -1120,7 +1166,15 @@ package dnd_egress_tb_pkg;
       if (r1 != null && r2 != null && r.settled[p] && r1.settled[p] && r2.settled[p] &&
           r.link_ready[p] && r1.link_ready[p] && r2.link_ready[p] && r.inflight[p] <= 2) begin
         bit [MAX_VCS-1:0] held = r.sure[p] & r1.sure[p] & r2.sure[p];
-        if (held != '0) begin
+        int top_sure = -1;
+        bit clear_top = 1;
+        for (int v = 0; v < num_vcs; v++) if (held[v] && prio(p, v) > top_sure) top_sure = prio(p, v);
+        // A winner that may lose its head or gate in the grant cycle leaves the cycle empty
+        for (int u = 0; u < num_vcs; u++)
+          if ((r1.maybe[p][u] | r.maybe[p][u]) && !(r1.sure[p][u] & r.sure[p][u]) &&
+              prio(p, u) >= top_sure)
+            clear_top = 0;
+        if (held != '0 && clear_top) begin
           rate_checks++;
           if (!r.grant_valid[p])
             error($sformatf("cycle %0d: port %0d link ready and VCs %02x eligible for three cycles, no grant",
