@@ -929,9 +929,10 @@ package dnd_egress_tb_pkg;
       end
       want = h.gate_at[(t-GATE_L)%RING];
       if (seen != want && h.death == "") begin
+        cycle_record sample = back(GATE_L);
         h.death = $sformatf("gate_mask %02x, expected %02x (%s at sample %0d, time %0d.%09d)",
                             seen, want, mode_name(h.mode_at[(t-GATE_L)%RING]), t - GATE_L,
-                            back(GATE_L).sec, back(GATE_L).ns);
+                            sample == null ? 0 : sample.sec, sample == null ? 0 : sample.ns);
       end
     endfunction
 
@@ -1488,7 +1489,10 @@ package dnd_egress_tb_pkg;
         PREG_STATUS: begin
           value[2:0] = h.mode;
           value[STATUS_RUN_BANK] = h.run_bank[0];
+          value[STATUS_PENDING] = h.commit == 2;
           known = 32'h0000_0017;
+          if (h.commit != 1) known |= (32'h1 << STATUS_CHECKING) | (32'h1 << STATUS_PENDING);
+          else if (h.mode == MODE_FIRST) known[2:0] = 3'b000;
           if (!single) known = 0;
         end
         PREG_EDIT_CYCLE: value = bank_cycle[p][edit];

@@ -475,9 +475,10 @@ task automatic test_change_future();
     commit_at(p, clock_time.now_abs() + 60 * US + p * 3 * US);
   end
   run_us(20);
-  for (int p = 0; p < NUM_PORTS; p++) reg_check(preg(p, PREG_STATUS), data, "pending STATUS");
-  for (int p = 0; p < NUM_PORTS; p++)
-    if (!data[STATUS_PENDING] && model.settled_port(p)) tb_error($sformatf("port %0d not PENDING", p));
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    reg_check(preg(p, PREG_STATUS), data, "pending STATUS");
+    if (!data[STATUS_PENDING]) tb_error($sformatf("port %0d not PENDING 20 us after its commit", p));
+  end
   run_us(70);
   for (int p = 0; p < NUM_PORTS; p++) reg_check(preg(p, PREG_STATUS), data, "STATUS after the swap");
   end_test();
