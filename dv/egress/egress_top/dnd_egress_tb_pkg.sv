@@ -653,7 +653,6 @@ package dnd_egress_tb_pkg;
     longint rate_checks;
     longint rank_checks;
     longint swaps_seen;
-    longint resumptions[MAX_PORTS][$];
     longint jump_ends[$];
 
     function new(int num_ports, int num_vcs, int list_depth);
@@ -797,7 +796,7 @@ package dnd_egress_tb_pkg;
         r.advance = mod_pos(r.ns - prev_ns, NS_PER_S);
         r.jump = r.advance > ADVANCE_MAX;
       end
-      prev_valid = r.time_valid && r.ns < NS_PER_S;
+      prev_valid = r.time_valid;
       prev_ns = r.ns;
       if (r.jump) begin
         if (last_jump != t - 1) jump_ends.push_back(t);
@@ -831,7 +830,7 @@ package dnd_egress_tb_pkg;
       port_state alive[$];
       port_state unique_states[$];
 
-      foreach (hyps[p][i]) begin
+      for (int i = 0; i < hyps[p].size(); i++) begin
         port_state cands[$];
         int n;
         cands.push_back(hyps[p][i]);
@@ -910,7 +909,6 @@ package dnd_egress_tb_pkg;
         if (!seen) unique_states.push_back(alive[i]);
       end
       hyps[p] = unique_states;
-      if (hyps[p].size() == 1 && hyps[p][0].resumed_at == t) resumptions[p].push_back(t);
       if (hyps[p].size() == 1 && hyps[p][0].swapped_at == t) swaps_seen++;
 
       port_checks(p, r);
@@ -1060,7 +1058,7 @@ package dnd_egress_tb_pkg;
 
     // Frames in flight and their overruns
     function void track_flights(int p, cycle_record r);
-      foreach (flights[p][i]) if (!r.gate[p][flights[p][i].vc]) flights[p][i].closed = 1;
+      for (int i = 0; i < flights[p].size(); i++) if (!r.gate[p][flights[p][i].vc]) flights[p][i].closed = 1;
       if (r.link_done[p] && flights[p].size() > 0) begin
         flight f = flights[p].pop_front();
         if (f.closed) begin
@@ -1225,7 +1223,7 @@ package dnd_egress_tb_pkg;
     function int expect_locked(int p, longint t);
       int locked = 0;
       int free = 0;
-      foreach (hyps[p][i]) if (hyps[p][i].commit != 0) locked++; else free++;
+      for (int i = 0; i < hyps[p].size(); i++) if (hyps[p][i].commit != 0) locked++; else free++;
       if (t <= refuse_until[p]) return 3;
       if (locked > 0 && free > 0) return 3;
       return locked > 0 ? 2 : 0;
@@ -1279,7 +1277,7 @@ package dnd_egress_tb_pkg;
         begin
           int on_running = 0;
           int on_edit = 0;
-          foreach (hyps[p][i]) if (hyps[p][i].run_bank == bank) on_running++; else on_edit++;
+          for (int i = 0; i < hyps[p].size(); i++) if (hyps[p][i].run_bank == bank) on_running++; else on_edit++;
           if (on_running > 0 && on_edit == 0) expected = 2;
           else if (on_running > 0) expected = 3;
         end
@@ -1336,7 +1334,7 @@ package dnd_egress_tb_pkg;
           answer(e, 0, "IRQ_STATUS");
           if (ok) begin
             causes[p] &= ~cleared[NUM_CAUSES-1:0];
-            foreach (hyps[p][i]) hyps[p][i].causes &= ~cleared[NUM_CAUSES-1:0];
+            for (int i = 0; i < hyps[p].size(); i++) hyps[p][i].causes &= ~cleared[NUM_CAUSES-1:0];
           end
         end
         PREG_IRQ_ENABLE: begin
@@ -1349,8 +1347,8 @@ package dnd_egress_tb_pkg;
             case (offset)
               PREG_DROPS: drops[p] = 0;
               PREG_OVERRUNS: overruns[p] = 0;
-              PREG_JUMPS: foreach (hyps[p][i]) hyps[p][i].jumps = 0;
-              PREG_SWAPS: foreach (hyps[p][i]) hyps[p][i].swaps = 0;
+              PREG_JUMPS: for (int i = 0; i < hyps[p].size(); i++) hyps[p][i].jumps = 0;
+              PREG_SWAPS: for (int i = 0; i < hyps[p].size(); i++) hyps[p][i].swaps = 0;
               PREG_REFUSED: refused[p] = 0;
               default: shorts[p] = 0;
             endcase
@@ -1398,10 +1396,10 @@ package dnd_egress_tb_pkg;
         quiet(p, e.taken - 4, e.answered + HIST);
       end
       if (!enable[p] && new_enable) begin
-        foreach (hyps[p][i]) if (hyps[p][i].mode == MODE_DISABLED) hyps[p][i].mode = MODE_IDLE;
+        for (int i = 0; i < hyps[p].size(); i++) if (hyps[p][i].mode == MODE_DISABLED) hyps[p][i].mode = MODE_IDLE;
       end
       enable[p] = new_enable;
-      if (cancel) foreach (hyps[p][i]) hyps[p][i].cancel();
+      if (cancel) for (int i = 0; i < hyps[p].size(); i++) hyps[p][i].cancel();
       if (commit && new_enable) begin
         int bank = edit_bank(p);
         if (refuses(p, bank)) begin
@@ -1421,7 +1419,7 @@ package dnd_egress_tb_pkg;
                      bank_shift[p][bank]);
           shorts[p] += list.shorts;
           if (list.shorts > 0) causes[p][CAUSE_SHORT] = 1'b1;
-          foreach (hyps[p][i])
+          for (int i = 0; i < hyps[p].size(); i++)
             hyps[p][i].start_commit(list, change, e.taken,
                                     e.answered + 4 * num_ports * REM_CYCLES + PASS_CYCLES);
         end

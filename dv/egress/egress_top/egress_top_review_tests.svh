@@ -245,7 +245,7 @@ task automatic test_e5_jump_anchor();
     lists.set_entry(0, 8'hC3, 1_200);
     lists.set_entry(1, 8'h3C, 800);
     write_list(p);
-    commit_at(p, clock_time.now_abs() + 40 * US);
+    commit_at(p, clock_time.now_abs() + 1000 * US);
   end
   run_us(5);
   model.flush(cycle + FLUSH_LAG);
@@ -260,9 +260,9 @@ task automatic test_e5_jump_anchor();
   model.flush(cycle + FLUSH_LAG);
   for (int p = 0; p < NUM_PORTS; p++) begin
     longint last_jump = model.jump_ends[model.jump_ends.size() - 1];
-    longint resumed = model.resumptions[p].size() > 0 ?
-        model.resumptions[p][model.resumptions[p].size() - 1] : -1;
-    require(resumed > last_jump, $sformatf("port %0d shows no resumption after the last jump", p));
+    longint resumed = model.state(p).resumed_at;
+    require(model.settled_port(p) && resumed > last_jump,
+            $sformatf("port %0d shows no resumption after the last jump", p));
     if (resumed > last_jump) begin
       $display("port %0d resumed %0d cycles after the last jump sample", p, resumed - last_jump);
       worst = max2(worst, resumed - last_jump);
