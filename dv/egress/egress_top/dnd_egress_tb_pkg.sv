@@ -305,7 +305,9 @@ package dnd_egress_tb_pkg;
     bit [MAX_VCS-1:0] gate_at[RING];
     port_mode_e mode_at[RING];
     gate_list list_at[RING];
-    longint window[RING][MAX_VCS];
+    // Windows of each sample: the largest and the smallest the port may have had
+    longint window_hi[RING][MAX_VCS];
+    longint window_lo[RING][MAX_VCS];
     string death;
 
     function new(int num_ports, int num_vcs);
@@ -320,7 +322,10 @@ package dnd_egress_tb_pkg;
         gate_at[i] = '0;
         mode_at[i] = MODE_DISABLED;
         list_at[i] = null;
-        for (int v = 0; v < MAX_VCS; v++) window[i][v] = UNKNOWN;
+        for (int v = 0; v < MAX_VCS; v++) begin
+          window_hi[i][v] = UNKNOWN;
+          window_lo[i][v] = UNKNOWN;
+        end
       end
     endfunction
 
@@ -349,7 +354,8 @@ package dnd_egress_tb_pkg;
       c.gate_at = gate_at;
       c.mode_at = mode_at;
       c.list_at = list_at;
-      c.window = window;
+      c.window_hi = window_hi;
+      c.window_lo = window_lo;
       c.death = death;
       return c;
     endfunction
@@ -519,33 +525,67 @@ package dnd_egress_tb_pkg;
       gate_at[s%RING] = gate & all;
       mode_at[s%RING] = mode;
       list_at[s%RING] = running;
-      for (int v = 0; v < num_vcs; v++) window[s%RING][v] = jump ? UNKNOWN : window_of(v, sec, ns);
+      for (int v = 0; v < num_vcs; v++) begin
+        if (jump) begin
+          window_hi[s%RING][v] = UNKNOWN;
+          window_lo[s%RING][v] = UNKNOWN;
+        end else begin
+          window_of(v, sec, ns, window_lo[s%RING][v], window_hi[s%RING][v]);
+        end
+      end
     endfunction
 
     // Window of the specification for VC v at a sample
-    function longint window_of(int v, longint sec, longint ns);
+    // A commit in check or pass leaves the windows alone; while its grid is anchored only
+    // the change-time term applies. The model cannot tell the two apart, so lo takes the
+    // term and hi does not.
+    function void window_of(int v, longint sec, longint ns, output longint lo, output longint hi);
       longint w;
+      longint to_change = change_abs - (sec * NS_PER_S + ns);
+      longint change_term = to_change <= 0 ? 0 : (to_change < (64'd1 << WINDOW_W) ? to_change :
+                                                   WINDOW_LIMIT);
       case (mode)
-        MODE_DISABLED, MODE_IDLE: return NO_CHECK;
-        MODE_SAFE_ANCHOR: return 0;
+        MODE_DISABLED, MODE_IDLE: begin
+          lo = NO_CHECK;
+          hi = NO_CHECK;
+          return;
+        end
+        MODE_SAFE_ANCHOR: begin
+          lo = 0;
+          hi = 0;
+          return;
+        end
         MODE_RUNNING: w = running.window_at(ns, v);
         MODE_FIRST: begin
-          if (commit != 2) return UNKNOWN;
+          if (commit != 2) begin
+            lo = change_term;
+            hi = NO_CHECK;
+            return;
+          end
           w = WINDOW_LIMIT;
         end
         MODE_SAFE_READY: begin
           if (running != null && anchor == 2) w = ahead(ns, run_found) + running.first_stored(v);
           else w = WINDOW_LIMIT;
         end
-        default: return UNKNOWN;
+        default: begin
+          lo = UNKNOWN;
+          hi = UNKNOWN;
+          return;
+        end
       endcase
+      w = min2(w, WINDOW_LIMIT);
+      lo = w;
+      hi = w;
       if (commit == 2) begin
         longint first = next_pending(ns);
-        longint to_change = change_abs - (sec * NS_PER_S + ns);
         if (first >= to_change) w = min2(w, first + pending.first_stored(v));
         else if (to_change > 0 && to_change < (64'd1 << WINDOW_W)) w = min2(w, to_change);
+        lo = min2(w, WINDOW_LIMIT);
+        hi = lo;
+      end else if (commit == 1) begin
+        lo = min2(w, change_term);
       end
-      return min2(w, WINDOW_LIMIT);
     endfunction
 
     // When the gate of v closes after a grant, in the schedule this reading knows
@@ -995,7 +1035,7 @@ package dnd_egress_tb_pkg;
         longint need = shortest;
         if (age_of(p, v, r) < SEEN_CYCLES) need = max2(need, duration(p, MAX_FRAME_LEN, r.link_rate[p]));
         for (int k = 2; k <= 10; k++) begin
-          longint w = h.window[(t-k)%RING][v];
+          longint w = h.window_hi[(t-k)%RING][v];
           if (w == NO_CHECK || w == UNKNOWN) open_check = 1;
           else best = max2(best, w);
         end
@@ -1123,12 +1163,14 @@ package dnd_egress_tb_pkg;
           end
           if (!r.gate[p][v] || h.mode == MODE_SAFE_ANCHOR) continue;
           for (int k = 0; k <= 8; k++) begin
-            longint w = h.window[(t-k)%RING][v];
-            if (w == NO_CHECK) no_check = 1;
-            else if (w == UNKNOWN) unknown = 1;
+            longint low = h.window_lo[(t-k)%RING][v];
+            longint high = h.window_hi[(t-k)%RING][v];
+            if (low == UNKNOWN || high == UNKNOWN) unknown = 1;
+            else if (low == NO_CHECK && high == NO_CHECK) no_check = 1;
+            else if (low == NO_CHECK || high == NO_CHECK) unknown = 1;
             else begin
-              wmin = min2(wmin, w);
-              wmax = max2(wmax, w);
+              wmin = min2(wmin, low);
+              wmax = max2(wmax, high);
             end
           end
           if (unknown) begin
