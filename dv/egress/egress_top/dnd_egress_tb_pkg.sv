@@ -1360,7 +1360,7 @@ package dnd_egress_tb_pkg;
         end
         PREG_PRIORITY: begin
           answer(e, 0, "VC_PRIORITY");
-          if (ok) vc_priority[p] = merge(vc_priority[p], e.data, e.strobes, 32'h7777_7777);
+          if (ok) vc_priority[p] = merge(vc_priority[p], e.data, e.strobes, priority_fields());
         end
         PREG_OVERHEAD: begin
           answer(e, 0, "OVERHEAD");
@@ -1407,6 +1407,12 @@ package dnd_egress_tb_pkg;
       endcase
     endfunction
 
+    function bit [31:0] priority_fields();
+      bit [31:0] fields = '0;
+      for (int v = 0; v < num_vcs; v++) fields[4*v+:3] = 3'b111;
+      return fields;
+    endfunction
+
     function bit refuses(int p, int bank);
       longint c = bank_cycle[p][bank];
       longint ph = bank_phase[p][bank];
@@ -1424,8 +1430,9 @@ package dnd_egress_tb_pkg;
       bit commit = touched & e.data[CTRL_COMMIT];
       bit cancel = touched & e.data[CTRL_CANCEL];
       int expected = 0;
+      // COMMIT is checked against ENABLE as the same write leaves it
       if (commit) begin
-        if (!enable[p]) expected = 2;
+        if (!new_enable) expected = 2;
         else if (!cancel) expected = expect_locked(p, t);
         else if (t <= refuse_until[p]) expected = 3;
       end
@@ -1549,8 +1556,6 @@ package dnd_egress_tb_pkg;
         PREG_SAFE_MASK: value = safe_mask[p];
         PREG_PRIORITY: begin
           value = vc_priority[p];
-          known = 0;
-          for (int v = 0; v < num_vcs; v++) known[4*v+:3] = 3'b111;
         end
         PREG_OVERHEAD: value = overhead[p];
         PREG_BYTE_TIME0: value = byte_time[p][0];
