@@ -31,7 +31,7 @@ package dnd_egress_tb_pkg;
   // Records wait this many cycles before the model takes them, so that every bus write
   // is known before the first cycle it may act on
   localparam int LAG = 32;
-  localparam int FLUSH_LAG = 8;
+  localparam int FLUSH_LAG = 6;
   localparam int HIST = 32;
   localparam int RING = 16;
 
@@ -214,12 +214,13 @@ package dnd_egress_tb_pkg;
       return start[k] + span[k] - off + (mask[next][v] ? run[next][v] : 0);
     endfunction
 
-    // The window the specification gives for a sample in this list
+    // The window the specification gives for a sample in this list. It does not ask for
+    // v to be open in the current entry, so a VC about to open has the rest of the entry
+    // before its run.
     function longint window_at(longint ns, int v);
       longint off = offset(ns);
       int k = entry_at(off);
       int next = (k + 1) % count;
-      if (!mask[k][v]) return 0;
       return start[k] + span[k] - off + (mask[next][v] ? stored_ns(next, v) : 0);
     endfunction
 
@@ -1040,9 +1041,18 @@ package dnd_egress_tb_pkg;
           else best = max2(best, w);
         end
         if (!open_check && need + (FIT_MARGIN_NS << 8) > (best << 8) && h.death == "") begin
-          h.death = $sformatf({"grant of VC %0d (%0d bytes, checked as %0d/256 ns) with windows of ",
-                               "at most %0d ns in cycles %0d to %0d (%s)"}, v, len, need, best,
-                              t - 10, t - 2, mode_name(h.mode));
+          h.death = $sformatf({"grant of VC %0d (%0d bytes, in place %0d cycles, checked as %0d/256 ns) ",
+                               "with windows of at most %0d ns in cycles %0d to %0d (%s)"}, v, len,
+                              age_of(p, v, r), need, best, t - 10, t - 2, mode_name(h.mode));
+          if ($test$plusargs("debug")) begin
+            $display("debug: cycle %0d port %0d VC %0d %s", t, p, v, h.running.describe());
+            for (int k = 0; k <= 10; k++) begin
+              cycle_record b = back(k);
+              $display("debug: t-%0d ns %0d off %0d window lo %0d hi %0d gate %02x", k, b.ns,
+                       h.running.offset(b.ns), h.window_lo[(t-k)%RING][v], h.window_hi[(t-k)%RING][v], b.gate[p]);
+            end
+            for (int k = 0; k < h.running.count; k++) $display("debug: entry %0d start %0d span %0d mask %02x run %0d units %0d", k, h.running.start[k], h.running.span[k], h.running.mask[k], h.running.run[k][v], h.running.units[k][v]);
+          end
           return;
         end
       end
@@ -1203,9 +1213,10 @@ package dnd_egress_tb_pkg;
         end
       end
 
-      // Rate: a ready link gets a grant in every cycle while a VC stays eligible
+      // Rate: the winner ranked in the cycle before goes when the link is ready, so a ready
+      // link gets a grant in every cycle while a VC stays eligible
       if (r1 != null && r2 != null && r.settled[p] && r1.settled[p] && r2.settled[p] &&
-          r.link_ready[p] && r1.link_ready[p] && r2.link_ready[p] && r.inflight[p] <= 2) begin
+          r.link_ready[p] && r.inflight[p] <= 2) begin
         bit [MAX_VCS-1:0] held = r.sure[p] & r1.sure[p] & r2.sure[p];
         int top_sure = -1;
         bit clear_top = 1;
@@ -1218,7 +1229,7 @@ package dnd_egress_tb_pkg;
         if (held != '0 && clear_top) begin
           rate_checks++;
           if (!r.grant_valid[p])
-            error($sformatf("cycle %0d: port %0d link ready and VCs %02x eligible for three cycles, no grant",
+            error($sformatf("cycle %0d: port %0d link ready and VCs %02x eligible since cycle t-2, no grant",
                             t, p, held));
         end
       end
@@ -1227,7 +1238,7 @@ package dnd_egress_tb_pkg;
       if (r1 != null && r2 != null && r.settled[p] && r1.settled[p] && r2.settled[p]) begin
         for (int v = 0; v < num_vcs; v++) begin
           bit waiting_grant = r2.sure[p][v] & r1.sure[p][v] & r.sure[p][v] & r2.link_ready[p] &
-              r1.link_ready[p] & r.link_ready[p] & (r2.inflight[p] <= 2);
+              (r2.inflight[p] <= 2);
           bit waiting_drop = r2.must_drop[p][v] & r1.must_drop[p][v] & r.must_drop[p][v];
           bit top = 1;
           bit served = 0;
@@ -1237,10 +1248,14 @@ package dnd_egress_tb_pkg;
             if ((r2.maybe[p][u] | r1.maybe[p][u] | r.maybe[p][u]) && prio(p, u) > prio(p, v)) top = 0;
           end
           if (!top) continue;
-          work_checks++;
           if (r2.grant_valid[p] && prio(p, r2.grant_vc[p]) >= prio(p, v)) served = 1;
           if (r1.grant_valid[p] && prio(p, r1.grant_vc[p]) >= prio(p, v)) served = 1;
           if (r.grant_valid[p] && prio(p, r.grant_vc[p]) >= prio(p, v)) served = 1;
+
+          // A link that falls again without a grant leaves nothing to check
+          if (!served && waiting_grant && !waiting_drop && !(r1.link_ready[p] && r.link_ready[p]))
+            continue;
+          work_checks++;
           if (!served)
             error($sformatf("cycle %0d: port %0d VC %0d %s and top-ranked since cycle %0d, nothing served",
                             t, p, v, waiting_grant ? "eligible with link_ready" : "due for a drop", t - 2));

@@ -44,7 +44,7 @@ task automatic test_e1_common_change();
     commit_at(p, change);
   end
   run_until(change + 30 * US);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   for (int p = 0; p < NUM_PORTS; p++) begin
     require(model.settled_port(p) && model.state(p).swaps == 2 &&
             model.state(p).swapped_at > 0, $sformatf("port %0d did not swap twice", p));
@@ -115,7 +115,7 @@ task automatic test_e2_gate_close();
   // Jump with the SAFE_MASK VC backlogged
   clock_time.step_ns(37_123);
   run_us(40);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   require(model.tight_checks > 0, "no grant came within 2 us of its gate closing");
   end_test();
 endtask
@@ -145,7 +145,7 @@ task automatic test_e3_lane_loss_drop();
     end
   end
   run_us(60);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   dropped_before = 0;
   for (int p = 0; p < NUM_PORTS; p++) begin
     dropped_before += model.drops[p];
@@ -153,7 +153,7 @@ task automatic test_e3_lane_loss_drop();
     traffic[p].rate = 1;
   end
   run_us(120);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   for (int p = 0; p < NUM_PORTS; p++) begin
     require(model.drops[p] > 0, $sformatf("port %0d dropped nothing on one lane", p));
     require(traffic[p].sent_vc[0] > sent_before[p] + 3,
@@ -190,11 +190,11 @@ task automatic test_e4_rate_rank();
   run_us(15);
   for (int p = 0; p < NUM_PORTS; p++) backlog(p, high, 1, 1, 6);
   run_us(2);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   grants_high = model.grants[0][high];
   span = cycle;
   run_us(10);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   span = cycle - span;
   grants_high = model.grants[0][high] - grants_high;
   $display("port 0: %0d grants of VC %0d in %0d cycles", grants_high, high, span);
@@ -202,10 +202,10 @@ task automatic test_e4_rate_rank();
 
   // Lower priority backlogged too
   for (int p = 0; p < NUM_PORTS; p++) backlog(p, 0, 1, 1, 6);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   grants_low = model.grants[0][0];
   run_us(10);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   require(model.grants[0][0] - grants_low <= 2, "lower-priority grants while the high VC was eligible");
 
   // The high VC empties and the low one takes every cycle
@@ -248,7 +248,7 @@ task automatic test_e5_jump_anchor();
     commit_at(p, clock_time.now_abs() + 1000 * US);
   end
   run_us(5);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   first_jumps = model.jump_ends.size();
 
   clock_time.step_ns(123_457);
@@ -257,7 +257,7 @@ task automatic test_e5_jump_anchor();
   run(150);
   clock_time.step_ns(400_000);
   run_us(8);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   for (int p = 0; p < NUM_PORTS; p++) begin
     longint last_jump = model.jump_ends[model.jump_ends.size() - 1];
     longint resumed = model.state(p).resumed_at;
@@ -338,7 +338,7 @@ task automatic test_e7_retry_overruns();
     traffic[p].retry_cycles = 4 * CYCLES_PER_US;
   end
   run_us(100);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   for (int p = 0; p < NUM_PORTS; p++) total += model.overruns[p];
   $display("overruns counted by the model: %0d", total);
   require(total > 0, "no overrun happened");

@@ -52,7 +52,7 @@ task automatic reg_check(input int address, output logic [31:0] data, input stri
   bit [31:0] value;
   bit [31:0] known;
   u_axi.read(address, data, resp, prot);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   model.expect_read(address, expected_resp, value, known);
   if (expected_resp != 3 && int'(resp) != expected_resp)
     tb_error($sformatf("%s read of 0x%04x answered %0d, expected %0d", why, address, resp,
@@ -128,7 +128,7 @@ endtask
 // The list of the list maker into the edit bank of port p
 task automatic write_list(input int p);
   int bank;
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   if (!model.settled_port(p)) $display("note: port %0d has %0d readings when its list is written", p,
                                        model.hyps[p].size());
   bank = model.edit_bank(p);
@@ -214,7 +214,7 @@ task automatic end_test(input longint drain_us = 60);
     run(64);
   end
   run(2 * LAG);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
 
   // Heads left waiting must be ones the specification lets wait
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -231,7 +231,7 @@ task automatic end_test(input longint drain_us = 60);
 
   for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p);
   reg_check(REG_IRQ_PORTS, data, "IRQ_PORTS");
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   for (int p = 0; p < NUM_PORTS; p++)
     if ((model.port_causes(p) & model.irq_enable[p][NUM_CAUSES-1:0]) != 0) irq_expected = 1;
   run(2);
@@ -517,7 +517,7 @@ task automatic test_cancel();
     commit_at(p, clock_time.now_abs() + 30 * US);
   end
   run_us(5);
-  model.flush(cycle + FLUSH_LAG);
+  model.flush(cycle);
   bank = model.edit_bank(0);
   reg_write_expect(preg(0, PREG_EDIT_CYCLE), 20_000, 2'b10, "locked EDIT_CYCLE");
   reg_write_expect(entry_addr(0, bank, 0), 32'hFF00_1000, 2'b10, "locked edit entry");
@@ -648,17 +648,21 @@ task automatic test_reg_access();
     reg_check(preg(p, PREG_DROPS), data, "DROPS after reset");
   end
 
-  // A COMMIT on a DISABLED port
-  reg_write_expect(preg(1, PREG_CTRL), CTRL_GO, 2'b10, "COMMIT on a DISABLED port");
+  // A COMMIT that leaves ENABLE clear, then ENABLE and COMMIT in one write (refused, C is 0)
+  reg_write_expect(preg(1 % NUM_PORTS, PREG_CTRL), 32'h10, 2'b10, "COMMIT with ENABLE clear");
+  reg_write_expect(preg(1 % NUM_PORTS, PREG_CTRL), CTRL_GO, 2'b00, "ENABLE and COMMIT on a DISABLED port");
+  run(2 * NUM_PORTS * 40 + 64);
 
   // Running-bank entries and locked registers
   for (int p = 0; p < NUM_PORTS; p++) begin
     random_setup(p);
     enable_port(p);
-    random_commit(p, 10);
+    lists.random_list(10_000, 316);
+    write_list(p);
+    commit_at(p, clock_time.now_abs() + 10 * US);
   end
-  run_us(15);
-  model.flush(cycle + FLUSH_LAG);
+  run_us(30);
+  model.flush(cycle);
   bank = model.edit_bank(0);
   reg_write_expect(entry_addr(0, bank ^ 1, 0), 32'h0100_0100, 2'b10, "running-bank entry");
   reg_check(entry_addr(0, bank ^ 1, 0), data, "running-bank entry read");
@@ -668,6 +672,17 @@ task automatic test_reg_access();
   reg_check(entry_addr(0, bank, 1), data, "edit-bank entry after a strobed write");
   reg_check(preg(0, PREG_RUN_CYCLE), data, "RUN_CYCLE");
   reg_check(preg(0, PREG_RUN_LENGTH), data, "RUN_LENGTH");
+
+  // The edit bank locks with the next commit
+  lists.random_list(10_000, 316);
+  write_list(0);
+  commit_at(0, clock_time.now_abs() + 30 * US);
+  run(64);
+  reg_write_expect(entry_addr(0, bank, 1), 32'h0300_0200, 2'b10, "locked edit-bank entry");
+  reg_write_expect(preg(0, PREG_EDIT_SHIFT), 32'h3, 2'b10, "locked EDIT_SHIFT");
+  reg_write_expect(preg(0, PREG_CHANGE_NS), 32'h3, 2'b10, "locked CHANGE_NS");
+  reg_check(preg(0, PREG_STATUS), data, "STATUS in check or pending");
+  if (data[STATUS_CHECKING+:2] == 2'b00) tb_error("STATUS shows neither CHECKING nor PENDING after a commit");
 
   // Counters clear on a write with any strobe, IRQ_STATUS clears by writing one
   reg_write(preg(0, PREG_SWAPS), 32'h0, 4'b0100);
