@@ -1189,12 +1189,16 @@ package dnd_egress_tb_pkg;
           end
           if (no_check) begin
             r.maybe[p][v] = 1'b1;
-            r.sure[p][v] = 1'b1;
+            if (r.head_age[p][v] >= 1) r.sure[p][v] = 1'b1;
             continue;
           end
           if (d + ((FIT_MARGIN_NS - SLACK_NS) << 8) <= (wmax << 8)) r.maybe[p][v] = 1'b1;
           need = age_of(p, v, r) >= SEEN_CYCLES ? d : max2(d, full);
-          if (need + ((FIT_MARGIN_NS + SLACK_NS) << 8) <= (wmin << 8)) r.sure[p][v] = 1'b1;
+
+          // The selector ranks one cycle ahead, so a frame first seen in this cycle cannot
+          // have been ranked yet
+          if (r.head_age[p][v] >= 1 && need + ((FIT_MARGIN_NS + SLACK_NS) << 8) <= (wmin << 8))
+            r.sure[p][v] = 1'b1;
         end
       end
 
@@ -1210,6 +1214,18 @@ package dnd_egress_tb_pkg;
             error($sformatf("cycle %0d: port %0d %s of VC %0d (priority %0d) while VC %0d (priority %0d) is %s",
                             t, p, r.grant_drop[p] ? "drop" : "grant", w, prio(p, w), v,
                             prio(p, v), held ? "eligible" : "due for a drop"));
+          if ((held || dropping) && prio(p, v) > prio(p, w) && $test$plusargs("debug")) begin
+            for (int k = 0; k <= 10; k++) begin
+              cycle_record b = back(k);
+              $display("debug: t-%0d ns %0d off %0d gate %02x heads %02x len %0d/%0d age %0d/%0d ready %0d grant %0d/%0d win %0d..%0d / %0d..%0d sure %02x maybe %02x",
+                       k, b.ns, h.running == null ? -1 : h.running.offset(b.ns), b.gate[p], b.head_valid[p], b.head_len[p][v], b.head_len[p][w],
+                       b.head_age[p][v], b.head_age[p][w], b.link_ready[p], b.grant_valid[p], b.grant_vc[p],
+                       h.window_lo[(t-k)%RING][v], h.window_hi[(t-k)%RING][v], h.window_lo[(t-k)%RING][w],
+                       h.window_hi[(t-k)%RING][w], b.sure[p], b.maybe[p]);
+            end
+            if (h.running != null) $display("debug: %s", h.running.describe());
+            $display("debug: mode %s commit %0d", mode_name(h.mode), h.commit);
+          end
         end
       end
 

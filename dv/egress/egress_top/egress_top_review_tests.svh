@@ -138,7 +138,7 @@ task automatic test_e3_lane_loss_drop();
     lists.set_entry(40, 8'hFE, 5_000);
     write_list(p);
     commit_at(p, clock_time.now_abs() + 8 * US);
-    backlog(p, 0, 1, 256);
+    backlog(p, 0, 1, 120, 2);
     for (int v = 1; v < NUM_VCS; v++) begin
       traffic[p].load[v] = 5;
       traffic[p].max_len[v] = 32;
@@ -152,7 +152,12 @@ task automatic test_e3_lane_loss_drop();
     sent_before[p] = traffic[p].sent_vc[0];
     traffic[p].rate = 1;
   end
-  run_us(120);
+
+  // Frames of 249 bytes and more last longer than the 19,968 ns longest run on one lane
+  for (int round = 0; round < 5; round++) begin
+    for (int p = 0; p < NUM_PORTS; p++) traffic[p].add(0, $urandom_range(249, 256), cycle);
+    run_us(25);
+  end
   model.flush(cycle);
   for (int p = 0; p < NUM_PORTS; p++) begin
     require(model.drops[p] > 0, $sformatf("port %0d dropped nothing on one lane", p));
@@ -161,7 +166,8 @@ task automatic test_e3_lane_loss_drop();
                       traffic[p].sent_vc[0] - sent_before[p]));
   end
   require(dropped_before == 0, "drops before the lane loss");
-  end_test();
+  for (int p = 0; p < NUM_PORTS; p++) traffic[p].rate = 0;
+  end_test(150);
 endtask
 
 // E4: a grant every cycle for 1-byte frames, and no lower-priority grant meanwhile

@@ -147,6 +147,19 @@ task automatic commit_at(input int p, input longint abs_ns);
   reg_write(preg(p, PREG_CTRL), CTRL_GO);
 endtask
 
+// Waits until no port has a commit in check or pending
+task automatic wait_commits(input int limit_us = 120);
+  logic [31:0] data;
+  longint limit = cycle + limit_us * CYCLES_PER_US;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    do begin
+      reg_read(preg(p, PREG_STATUS), data);
+      if (data[STATUS_CHECKING+:2] != 2'b00) run(200);
+    end while (data[STATUS_CHECKING+:2] != 2'b00 && cycle < limit);
+    if (data[STATUS_CHECKING+:2] != 2'b00) tb_error($sformatf("port %0d commit still open", p));
+  end
+endtask
+
 // Random list, written and committed to swap in about lead_us from now
 task automatic random_commit(input int p, input longint lead_us);
   longint cycles[6] = '{5_000, 8_000, 10_000, 20_000, 25_000, 40_000};
@@ -273,8 +286,9 @@ task automatic test_random_traffic();
     random_load(p, 40);
     set_ready(p, READY_RANDOM, $urandom_range(50, 100));
   end
-  run_us(50);
+  run_us(30);
   clock_time.step_ns(3);
+  wait_commits();
   for (int p = 0; p < NUM_PORTS; p += 2) random_commit(p, 15);
   run_us(30);
   clock_time.step_ns(5);
@@ -391,6 +405,7 @@ task automatic test_second_steps();
   run_us(10);
 
   // Change time two seconds ahead, brought to within reach by a step of two seconds
+  wait_commits();
   change = (clock_time.sec + 2) * NS_PER_S + clock_time.ns + 12 * US;
   for (int p = 0; p < NUM_PORTS; p++) begin
     lists.random_list(10_000, 316);
@@ -453,6 +468,7 @@ task automatic test_change_past();
   run(16);
   start_ports(10);
   run_us(25);
+  wait_commits();
   for (int p = 0; p < NUM_PORTS; p++) begin
     two_entry_list(2000 * (p + 1), 137 * p, 8'h55, 8'hAA);
     write_list(p);
@@ -469,6 +485,7 @@ task automatic test_change_future();
   run(16);
   start_ports(10);
   run_us(25);
+  wait_commits();
   for (int p = 0; p < NUM_PORTS; p++) begin
     lists.random_list(20_000, 316);
     write_list(p);
@@ -491,6 +508,7 @@ task automatic test_change_on_grid();
   run(16);
   start_ports(10);
   run_us(25);
+  wait_commits();
   base = (clock_time.now_abs() / (100 * US) + 1) * (100 * US);
   for (int p = 0; p < NUM_PORTS; p++) begin
     // Even ports: the change time is a new-grid start; odd ports: 1 ns past one
@@ -511,6 +529,7 @@ task automatic test_cancel();
   run(16);
   start_ports(10);
   run_us(25);
+  wait_commits();
   for (int p = 0; p < NUM_PORTS; p++) begin
     lists.random_list(10_000, 316);
     write_list(p);
@@ -539,6 +558,7 @@ task automatic test_refused();
   run(16);
   start_ports(10);
   run_us(25);
+  wait_commits();
   for (int p = 0; p < NUM_PORTS; p++) begin
     lists.random_list(10_000, 316);
     write_list(p);
