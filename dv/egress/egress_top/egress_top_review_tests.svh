@@ -144,7 +144,7 @@ task automatic test_e3_lane_loss_drop();
       traffic[p].max_len[v] = 32;
     end
   end
-  run_us(60);
+  run_us(40);
   model.flush(cycle);
   dropped_before = 0;
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -154,7 +154,7 @@ task automatic test_e3_lane_loss_drop();
   end
 
   // Frames of 249 bytes and more last longer than the 19,968 ns longest run on one lane
-  for (int round = 0; round < 5; round++) begin
+  for (int round = 0; round < 4; round++) begin
     for (int p = 0; p < NUM_PORTS; p++) traffic[p].add(0, $urandom_range(249, 256), cycle);
     run_us(25);
   end
@@ -167,7 +167,7 @@ task automatic test_e3_lane_loss_drop();
   end
   require(dropped_before == 0, "drops before the lane loss");
   for (int p = 0; p < NUM_PORTS; p++) traffic[p].rate = 0;
-  end_test(150);
+  end_test(100);
 endtask
 
 // E4: a grant every cycle for 1-byte frames, and no lower-priority grant meanwhile

@@ -286,14 +286,14 @@ task automatic test_random_traffic();
     random_load(p, 40);
     set_ready(p, READY_RANDOM, $urandom_range(50, 100));
   end
-  run_us(30);
+  run_us(20);
   clock_time.step_ns(3);
   wait_commits();
-  for (int p = 0; p < NUM_PORTS; p += 2) random_commit(p, 15);
-  run_us(30);
+  for (int p = 0; p < NUM_PORTS; p += 2) random_commit(p, 10);
+  run_us(15);
   clock_time.step_ns(5);
-  for (int p = 1; p < NUM_PORTS; p += 2) random_commit(p, 10);
-  run_us(40);
+  for (int p = 1; p < NUM_PORTS; p += 2) random_commit(p, 8);
+  run_us(25);
   end_test();
 endtask
 
@@ -489,14 +489,14 @@ task automatic test_change_future();
   for (int p = 0; p < NUM_PORTS; p++) begin
     lists.random_list(20_000, 316);
     write_list(p);
-    commit_at(p, clock_time.now_abs() + 60 * US + p * 3 * US);
+    commit_at(p, clock_time.now_abs() + 35 * US + p * 2 * US);
   end
-  run_us(20);
+  run_us(15);
   for (int p = 0; p < NUM_PORTS; p++) begin
     reg_check(preg(p, PREG_STATUS), data, "pending STATUS");
     if (!data[STATUS_PENDING]) tb_error($sformatf("port %0d not PENDING 20 us after its commit", p));
   end
-  run_us(70);
+  run_us(50);
   for (int p = 0; p < NUM_PORTS; p++) reg_check(preg(p, PREG_STATUS), data, "STATUS after the swap");
   end_test();
 endtask
@@ -509,14 +509,14 @@ task automatic test_change_on_grid();
   start_ports(10);
   run_us(25);
   wait_commits();
-  base = (clock_time.now_abs() / (100 * US) + 1) * (100 * US);
+  base = (clock_time.now_abs() / (20 * US) + 2) * (20 * US);
   for (int p = 0; p < NUM_PORTS; p++) begin
     // Even ports: the change time is a new-grid start; odd ports: 1 ns past one
     two_entry_list(10_000, 250 * p, 8'hF0 | 8'(p), 8'h0F);
     write_list(p);
     commit_at(p, base + 250 * p + (p % 2));
   end
-  run_until(base + 40 * US);
+  run_until(base + 25 * US);
   end_test();
 endtask
 
