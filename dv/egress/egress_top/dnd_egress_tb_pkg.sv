@@ -1044,15 +1044,7 @@ package dnd_egress_tb_pkg;
           h.death = $sformatf({"grant of VC %0d (%0d bytes, in place %0d cycles, checked as %0d/256 ns) ",
                                "with windows of at most %0d ns in cycles %0d to %0d (%s)"}, v, len,
                               age_of(p, v, r), need, best, t - 10, t - 2, mode_name(h.mode));
-          if ($test$plusargs("debug")) begin
-            $display("debug: cycle %0d port %0d VC %0d %s", t, p, v, h.running.describe());
-            for (int k = 0; k <= 10; k++) begin
-              cycle_record b = back(k);
-              $display("debug: t-%0d ns %0d off %0d window lo %0d hi %0d gate %02x", k, b.ns,
-                       h.running.offset(b.ns), h.window_lo[(t-k)%RING][v], h.window_hi[(t-k)%RING][v], b.gate[p]);
-            end
-            for (int k = 0; k < h.running.count; k++) $display("debug: entry %0d start %0d span %0d mask %02x run %0d units %0d", k, h.running.start[k], h.running.span[k], h.running.mask[k], h.running.run[k][v], h.running.units[k][v]);
-          end
+          if ($test$plusargs("debug")) dump(p, h, v, v);
           return;
         end
       end
@@ -1069,6 +1061,24 @@ package dnd_egress_tb_pkg;
           fit_checks++;
           if ((close << 8) - shortest < (2000 << 8)) tight_checks++;
         end
+      end
+    endfunction
+
+    // With +debug, the last cycles of a port around a failed check
+    function void dump(int p, port_state h, int v, int w);
+      longint t = processed;
+      $display("debug: port %0d %s, commit %0d, anchor %0d", p, mode_name(h.mode), h.commit, h.anchor);
+      if (h.running != null) $display("debug: %s", h.running.describe());
+      for (int k = 0; k <= 10; k++) begin
+        cycle_record b = back(k);
+        if (b == null) break;
+        $display({"debug: t-%0d ns %0d gate %02x heads %02x ready %0d grant %0d/%0d sure %02x ",
+                  "maybe %02x | VC %0d len %0d age %0d window %0d..%0d | VC %0d len %0d age %0d ",
+                  "window %0d..%0d"}, k, b.ns, b.gate[p], b.head_valid[p], b.link_ready[p],
+                 b.grant_valid[p], b.grant_vc[p], b.sure[p], b.maybe[p], v, b.head_len[p][v],
+                 b.head_age[p][v], h.window_lo[(t-k)%RING][v], h.window_hi[(t-k)%RING][v], w,
+                 b.head_len[p][w], b.head_age[p][w], h.window_lo[(t-k)%RING][w],
+                 h.window_hi[(t-k)%RING][w]);
       end
     endfunction
 
@@ -1214,18 +1224,8 @@ package dnd_egress_tb_pkg;
             error($sformatf("cycle %0d: port %0d %s of VC %0d (priority %0d) while VC %0d (priority %0d) is %s",
                             t, p, r.grant_drop[p] ? "drop" : "grant", w, prio(p, w), v,
                             prio(p, v), held ? "eligible" : "due for a drop"));
-          if ((held || dropping) && prio(p, v) > prio(p, w) && $test$plusargs("debug")) begin
-            for (int k = 0; k <= 10; k++) begin
-              cycle_record b = back(k);
-              $display("debug: t-%0d ns %0d off %0d gate %02x heads %02x len %0d/%0d age %0d/%0d ready %0d grant %0d/%0d win %0d..%0d / %0d..%0d sure %02x maybe %02x",
-                       k, b.ns, h.running == null ? -1 : h.running.offset(b.ns), b.gate[p], b.head_valid[p], b.head_len[p][v], b.head_len[p][w],
-                       b.head_age[p][v], b.head_age[p][w], b.link_ready[p], b.grant_valid[p], b.grant_vc[p],
-                       h.window_lo[(t-k)%RING][v], h.window_hi[(t-k)%RING][v], h.window_lo[(t-k)%RING][w],
-                       h.window_hi[(t-k)%RING][w], b.sure[p], b.maybe[p]);
-            end
-            if (h.running != null) $display("debug: %s", h.running.describe());
-            $display("debug: mode %s commit %0d", mode_name(h.mode), h.commit);
-          end
+          if ((held || dropping) && prio(p, v) > prio(p, w) && $test$plusargs("debug"))
+            dump(p, h, v, w);
         end
       end
 
