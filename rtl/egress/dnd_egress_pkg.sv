@@ -63,6 +63,11 @@ package dnd_egress_pkg;
   // bus sample it uses to the grant off every window
   localparam int FIT_MARGIN_NS = 64;
 
+  // A head is dropped when its duration, the fit margin, this lag and one run unit together
+  // exceed its VC's longest run. The lag covers an entry's first window, which comes from a
+  // sample up to 7 ns past the entry's start and stays in use for up to eight cycles.
+  localparam int DROP_LAG_NS = 32;
+
   // Gate change at the outputs, in cycles after the first bus value at or past the start
   localparam int GATE_LATENCY = 4;
 

@@ -44,27 +44,38 @@ module dnd_egress_selector
     end
   end
 
-  // Drop limits in two stages: the longest run in ns, then plus the fit margin. A VC that
-  // must keep its frames gets the largest need as its limit, which no need exceeds.
-  logic [RUN_NS_W-1:0] run_ns      [NUM_VCS];
-  logic [  NEED_W-1:0] run_ns_q    [NUM_VCS];
+  // Drop limits in two stages, the longest run less one unit and then less the lag,
+  // saturated at 0. A need (duration plus fit margin) above its limit drops the head. A VC
+  // that must keep its frames gets the largest need as its limit, which no need exceeds.
+  // A longest run reaches grant_valid four cycles after gate.longest shows it. The port holds
+  // drop_en low from a list start at gate_mask through the four cycles after, so no drop uses
+  // the limits of the list before.
+  logic [RUN_NS_W-1:0] run_less_unit  [NUM_VCS];
+  logic [RUN_NS_W-1:0] run_less_unit_q[NUM_VCS];
   logic [ NUM_VCS-1:0] droppable_q;
-  logic [    NEED_W:0] limit_sum   [NUM_VCS];
-  logic [  NEED_W-1:0] drop_limit_q[NUM_VCS];
+  logic [  RUN_NS_W:0] limit_diff     [NUM_VCS];
+  logic [  NEED_W-1:0] drop_limit_q   [NUM_VCS];
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      run_ns[v]    = RUN_NS_W'(gate.longest[v]) << gate.run_shift;
-      limit_sum[v] = {1'b0, run_ns_q[v]} + (NEED_W + 1)'(FIT_MARGIN_NS);
+      run_less_unit[v] = RUN_NS_W'(gate.longest[v] - RUN_W'(1)) << gate.run_shift;
+      limit_diff[v] = {1'b0, run_less_unit_q[v]} - (RUN_NS_W + 1)'(DROP_LAG_NS);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      run_ns_q[v] <= (run_ns[v] > RUN_NS_W'(NEED_MAX)) ? NEED_MAX : NEED_W'(run_ns[v]);
+      run_less_unit_q[v] <= run_less_unit[v];
       droppable_q[v] <= (gate.longest[v] != '0) && (gate.longest[v] != RUN_SAT);
-      drop_limit_q[v] <= (!droppable_q[v] || limit_sum[v][NEED_W]) ? NEED_MAX :
-          limit_sum[v][NEED_W-1:0];
+      if (!droppable_q[v]) begin
+        drop_limit_q[v] <= NEED_MAX;
+      end else if (limit_diff[v][RUN_NS_W]) begin
+        drop_limit_q[v] <= '0;
+      end else if (limit_diff[v][RUN_NS_W-1:NEED_W] != '0) begin
+        drop_limit_q[v] <= NEED_MAX;
+      end else begin
+        drop_limit_q[v] <= limit_diff[v][NEED_W-1:0];
+      end
     end
   end
 
