@@ -90,10 +90,11 @@ module dnd_egress_selector
   assign rate_steady = rate_same && rate_same_q;
 
   always_ff @(posedge clk) begin
-    rate_q <= link_rate;
     if (rst) begin
+      rate_q      <= '0;
       rate_same_q <= 1'b0;
     end else begin
+      rate_q      <= link_rate;
       rate_same_q <= rate_same;
     end
   end
