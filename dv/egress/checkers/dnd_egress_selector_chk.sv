@@ -77,16 +77,22 @@ module dnd_egress_selector_chk
   logic [RUN_SHIFT_W-1:0]                  run_shift_q;
   int                                      warm;
   int                                      quiet;
+  int                                      cfg_quiet;
+  logic                                    cfg_changed;
+  logic                                    runs_changed;
   logic                                    settings_changed;
 
   always_comb begin
-    settings_changed = (overhead != overhead_q) || (run_shift != run_shift_q);
+    cfg_changed  = overhead != overhead_q;
+    runs_changed = run_shift != run_shift_q;
     for (int rate = 0; rate < NUM_RATES; rate++) begin
-      settings_changed |= byte_time[rate] != byte_time_q[rate];
+      cfg_changed |= byte_time[rate] != byte_time_q[rate];
     end
     for (int v = 0; v < NUM_VCS; v++) begin
-      settings_changed |= (vc_priority[v] != vc_priority_q[v]) || (longest[v] != longest_q[v]);
+      cfg_changed |= vc_priority[v] != vc_priority_q[v];
+      runs_changed |= longest[v] != longest_q[v];
     end
+    settings_changed = cfg_changed || runs_changed;
     took_vc = '0;
     if (took_q) took_vc[took_vc_q] = 1'b1;
   end
@@ -114,12 +120,14 @@ module dnd_egress_selector_chk
       next_valid_q <= '0;
       warm <= 0;
       quiet <= 0;
+      cfg_quiet <= 0;
     end else begin
       took_q <= grant_valid;
       head_valid_q <= head_valid;
       next_valid_q <= next_valid;
       if (warm < QUIET_MAX) warm <= warm + 1;
       quiet <= settings_changed ? 0 : (quiet < QUIET_MAX ? quiet + 1 : quiet);
+      cfg_quiet <= cfg_changed ? 0 : (cfg_quiet < QUIET_MAX ? cfg_quiet + 1 : cfg_quiet);
     end
   end
 
@@ -299,24 +307,51 @@ module dnd_egress_selector_chk
   assert property (@(posedge clk) disable iff (rst) drop == drop_exp)
   else $error("selector: drop event %0b, %0b expected", drop, drop_exp);
 
+  // Longest runs that changed while drop_en stayed low from the change through the four
+  // cycles after, as the port does at a list start. Drops after such a change must follow the
+  // new runs at once.
+  logic runs_held_q;
+  int   runs_hold_left;
+  logic runs_held;
+
+  assign runs_held = runs_held_q && (runs_hold_left == 0);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      runs_held_q <= 1'b0;
+      runs_hold_left <= 0;
+    end else if (runs_changed) begin
+      runs_held_q <= !drop_en;
+      runs_hold_left <= 4;
+    end else if (runs_hold_left > 0) begin
+      runs_held_q <= runs_held_q && !drop_en;
+      runs_hold_left <= runs_hold_left - 1;
+    end
+  end
+
   // Fit: the exact duration for a frame seen four cycles before the grant with the rate
-  // unchanged since, a 256-byte frame otherwise, against the window of two cycles before
+  // unchanged since, a 256-byte frame otherwise, against the window of two cycles before.
+  // A drop is due when the exact duration plus the fit margin, the lag and one run unit
+  // exceeds the longest run.
   logic   granted_fits;
   logic   drop_due;
   longint head_duration;
   longint worst_duration;
+  longint drop_need;
   longint run_limit;
 
   always_comb begin
     head_duration = duration(int'(head_len[grant_vc]), byte_time_now, overhead);
     worst_duration = duration(MAX_FRAME_LEN, byte_time_now, overhead);
+    drop_need = head_duration + 256 * longint'(FIT_MARGIN_NS + DROP_LAG_NS) +
+        (longint'(256) << run_shift);
     run_limit = longint'(longest[grant_vc]) << (run_shift + 8);
     granted_fits = fits(
       (age_head[grant_vc] >= 5) && rate_steady4 ? head_duration : worst_duration,
       window_q2[grant_vc]
     );
     drop_due = (age_head[grant_vc] >= 5) && rate_steady4 && (longest[grant_vc] != '0) &&
-        (longest[grant_vc] != RUN_SAT) && (head_duration > run_limit);
+        (longest[grant_vc] != RUN_SAT) && (drop_need > run_limit);
   end
 
   a_fit :
@@ -333,11 +368,17 @@ module dnd_egress_selector_chk
 
   a_drop_reason :
   assert property (@(posedge clk) disable iff (rst)
-      (grant_valid && grant_drop && (warm >= 6) && (quiet >= 6) && !settings_changed &&
-       (fault_quiet[grant_vc] >= 6)) |-> drop_due)
+      (grant_valid && grant_drop && (warm >= 6) && (cfg_quiet >= 6) && ((quiet >= 6) || runs_held)
+       && !settings_changed && (fault_quiet[grant_vc] >= 6)) |-> drop_due)
   else
     $error(
-        "selector: VC %0d frame of %0d bytes dropped without cause", grant_vc, head_len[grant_vc]
+        "selector: VC %0d frame of %0d bytes dropped without cause",
+        $sampled(
+            grant_vc
+        ),
+        $sampled(
+            head_len[grant_vc]
+        )
     );
 
   // Rank and work conservation while nothing else moves
