@@ -61,12 +61,18 @@ module dnd_egress_port_watch
   logic in_range;
   logic beyond;
   logic crossed;
+  logic skip_spent;
 
   assign at_target = distance == '0;
   assign just_past = distance[NS_W-1:PAST_W] == PAST_TAG;
   assign in_range = at_target || (just_past && distance[PAST_W-1:0] > PAST_W'(8));
   assign beyond = !just_past && (distance[NS_W-1:WINDOW_W] != '0);
   assign crossed = active && armed && ordinary && in_range;
+
+  // The crossing that skip stands for can come before the watch is armed, while the
+  // samples are still stale, so the first fresh sample at or just past the target spends
+  // the skip too. Otherwise the skip would eat the crossing a second later.
+  assign skip_spent = active && skip && ordinary && !stale && (at_target || just_past);
 
   assign hit = crossed && !skip;
   assign below = behind;
@@ -108,7 +114,7 @@ module dnd_egress_port_watch
       if (load) begin
         armed <= 1'b0;
         skip  <= load_skip;
-      end else if (crossed) begin
+      end else if (crossed || skip_spent) begin
         armed <= 1'b0;
         skip  <= 1'b0;
       end else if (active && ordinary && !stale && !in_range) begin

@@ -30,14 +30,24 @@ module dnd_egress_port_chk
     input logic run_bank,
 
     // Decisions in stage 3
-    input logic jump,
-    input logic swap,
-    input logic run_step,
-    input logic after_ready,
-    input logic run_load,
-    input logic pend_load,
-    input logic run_anchor_load,
-    input logic pend_anchor_load,
+    input logic            jump,
+    input logic            ordinary,
+    input logic [NS_W-1:0] ns_late,
+    input logic            swap,
+    input logic            run_step,
+    input logic            after_ready,
+    input logic            run_load,
+    input logic            pend_load,
+    input logic            run_anchor_load,
+    input logic            pend_anchor_load,
+
+    // Watches
+    input logic            run_on,
+    input logic            pend_on,
+    input logic [NS_W-1:0] run_target,
+    input logic [NS_W-1:0] pend_target,
+    input logic            run_skip,
+    input logic            pend_skip,
 
     // RAM reads
     input logic                    list_req,
@@ -132,6 +142,40 @@ module dnd_egress_port_chk
   a_load_not_jump :
   assert property (@(posedge clk) disable iff (rst) (run_load || pend_load) |-> !jump)
   else $error("port %0d: a watch was loaded by a jump sample", PORT_INDEX);
+
+  // A skipped crossing is spent by the first sample measured against the new target that
+  // lies at it or up to 16 ns past it
+  function automatic logic reached(input logic [NS_W-1:0] ns, input logic [NS_W-1:0] target);
+    logic [NS_W:0] past;
+    past = (ns >= target) ? {1'b0, ns} - {1'b0, target} : {1'b0, ns} + NS_PER_SEC - {1'b0, target};
+    return past <= (NS_W + 1)'(16);
+  endfunction
+
+  logic run_load_q;
+  logic pend_load_q;
+  logic run_reached;
+  logic pend_reached;
+  logic run_skip_due;
+  logic pend_skip_due;
+
+  always_ff @(posedge clk) begin
+    run_load_q  <= run_load;
+    pend_load_q <= pend_load;
+  end
+
+  assign run_reached = reached(ns_late, run_target);
+  assign pend_reached = reached(ns_late, pend_target);
+  assign run_skip_due = run_reached && run_skip && run_on && ordinary && !run_load && !run_load_q;
+  assign pend_skip_due = pend_reached && pend_skip && pend_on && ordinary && !pend_load
+      && !pend_load_q;
+
+  a_run_skip_spent :
+  assert property (@(posedge clk) disable iff (rst) run_skip_due |=> !run_skip)
+  else $error("port %0d: running watch still skips past its target", PORT_INDEX);
+
+  a_pend_skip_spent :
+  assert property (@(posedge clk) disable iff (rst) pend_skip_due |=> !pend_skip)
+  else $error("port %0d: pending watch still skips past its target", PORT_INDEX);
 
   a_step_ready :
   assert property (@(posedge clk) disable iff (rst) run_step |-> after_ready)
