@@ -1,8 +1,8 @@
 // Anchor of one grid. We hand (ns - P) mod 10^9 of an ordinary sample to the shared
 // remainder unit, whose remainder r places the sample in its cycle, so ns - r + C is the
 // first grid start after it. Whole cycles are then added until the start lies at least
-// 32 ns ahead of the current sample. A jump restarts the anchor, and a remainder already
-// requested is still collected and then dropped.
+// 32 ns ahead of the current sample. A jump restarts the anchor and withdraws a request
+// not yet acked, while a remainder already in service is still collected and then dropped.
 module dnd_egress_port_grid
   import dnd_egress_pkg::*;
 (
@@ -95,13 +95,14 @@ module dnd_egress_port_grid
         end
         OFFSET:  state <= restart ? IDLE : REDUCE;
         REDUCE:  state <= restart ? IDLE : REQUEST;
-        // The request holds until its ack, whatever happens
+        // A restart withdraws the request, but one acked in the same cycle is already
+        // in service and its remainder must still be collected
         REQUEST: begin
-          if (restart) begin
-            dropped <= 1'b1;
-          end
           if (rem.ack) begin
-            state <= WAIT;
+            state   <= WAIT;
+            dropped <= restart;
+          end else if (restart) begin
+            state <= IDLE;
           end
         end
         WAIT: begin

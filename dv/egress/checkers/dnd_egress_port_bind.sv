@@ -1,6 +1,7 @@
 // Port engine assertions, bound into every port
 bind dnd_egress_port dnd_egress_port_chk #(
     .PORT_INDEX(PORT_INDEX),
+    .NUM_PORTS (NUM_PORTS),
     .NUM_VCS   (NUM_VCS),
     .LIST_DEPTH(LIST_DEPTH)
 ) u_port_chk (
@@ -46,6 +47,8 @@ bind dnd_egress_port dnd_egress_port_chk #(
     .table_gnt        (table_rd.gnt),
     .table_rvalid     (table_rd.rvalid),
     .table_addr       (table_rd.addr),
+    .run_want         (run_want),
+    .pend_want        (pend_want),
     .run_rem_req      (rem_run.req),
     .run_rem_ack      (rem_run.ack),
     .run_rem_done     (rem_run.done),

@@ -3,6 +3,7 @@ module dnd_egress_port_chk
   import dnd_egress_pkg::*;
 #(
     parameter int PORT_INDEX = 0,
+    parameter int NUM_PORTS = 8,
     parameter int NUM_VCS = 8,
     parameter int LIST_DEPTH = 64,
     localparam int LIST_ADDR_W = 1 + $clog2(LIST_DEPTH / 2),
@@ -61,7 +62,9 @@ module dnd_egress_port_chk
     input logic                    table_rvalid,
     input logic [TABLE_ADDR_W-1:0] table_addr,
 
-    // Remainder requests of the running and the pending grid
+    // Anchors and remainder requests of the running and the pending grid
+    input logic             run_want,
+    input logic             pend_want,
     input logic             run_rem_req,
     input logic             run_rem_ack,
     input logic             run_rem_done,
@@ -223,19 +226,29 @@ module dnd_egress_port_chk
       |-> pending && table_addr[TABLE_ADDR_W-2:0] <= (TABLE_ADDR_W - 1)'(1))
   else $error("port %0d: run table read of the edit bank at %h", PORT_INDEX, table_addr);
 
-  // Remainder requests: operands held until the ack, one in flight, and a grid anchored
-  // only from the remainder of its latest request
+  // Remainder requests: operands held until the ack unless a restart withdraws them, one
+  // in flight, and a grid anchored only from the remainder of a request acked after its
+  // last restart
+  logic run_restart;
+  logic pend_restart;
   logic run_in_flight;
   logic run_result;
+  logic run_stale;
   logic pend_in_flight;
   logic pend_result;
+  logic pend_stale;
+
+  assign run_restart  = jump || !run_want;
+  assign pend_restart = jump || !pend_want;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       run_in_flight  <= 1'b0;
       run_result     <= 1'b0;
+      run_stale      <= 1'b0;
       pend_in_flight <= 1'b0;
       pend_result    <= 1'b0;
+      pend_stale     <= 1'b0;
     end else begin
       if (run_rem_req && run_rem_ack) begin
         run_in_flight <= 1'b1;
@@ -244,6 +257,11 @@ module dnd_egress_port_chk
         run_in_flight <= 1'b0;
         run_result    <= 1'b1;
       end
+      if (run_restart) begin
+        run_stale <= 1'b1;
+      end else if (run_rem_req && run_rem_ack) begin
+        run_stale <= 1'b0;
+      end
       if (pend_rem_req && pend_rem_ack) begin
         pend_in_flight <= 1'b1;
         pend_result    <= 1'b0;
@@ -251,12 +269,17 @@ module dnd_egress_port_chk
         pend_in_flight <= 1'b0;
         pend_result    <= 1'b1;
       end
+      if (pend_restart) begin
+        pend_stale <= 1'b1;
+      end else if (pend_rem_req && pend_rem_ack) begin
+        pend_stale <= 1'b0;
+      end
     end
   end
 
   a_run_rem_hold :
   assert property (@(posedge clk) disable iff (rst)
-      run_rem_req && !run_rem_ack
+      run_rem_req && !run_rem_ack && !run_restart
       |=> run_rem_req && $stable(
       run_rem_dividend
   ) && $stable(
@@ -266,13 +289,23 @@ module dnd_egress_port_chk
 
   a_pend_rem_hold :
   assert property (@(posedge clk) disable iff (rst)
-      pend_rem_req && !pend_rem_ack
+      pend_rem_req && !pend_rem_ack && !pend_restart
       |=> pend_rem_req && $stable(
       pend_rem_dividend
   ) && $stable(
       pend_rem_divisor
   ))
   else $error("port %0d: pending-grid remainder request changed before its ack", PORT_INDEX);
+
+  a_run_rem_withdraw :
+  assert property (@(posedge clk) disable iff (rst)
+      run_rem_req && !run_rem_ack && run_restart |=> !run_rem_req)
+  else $error("port %0d: running-grid remainder request kept over a restart", PORT_INDEX);
+
+  a_pend_rem_withdraw :
+  assert property (@(posedge clk) disable iff (rst)
+      pend_rem_req && !pend_rem_ack && pend_restart |=> !pend_rem_req)
+  else $error("port %0d: pending-grid remainder request kept over a restart", PORT_INDEX);
 
   a_run_rem_operands :
   assert property (@(posedge clk) disable iff (rst)
@@ -287,12 +320,41 @@ module dnd_egress_port_chk
   else $error("port %0d: pending-grid remainder request out of range", PORT_INDEX);
 
   a_run_anchor_ack :
-  assert property (@(posedge clk) disable iff (rst) run_anchor_load |-> run_result)
+  assert property (@(posedge clk) disable iff (rst) run_anchor_load |-> run_result && !run_stale)
   else $error("port %0d: running grid anchored without a remainder", PORT_INDEX);
 
   a_pend_anchor_ack :
-  assert property (@(posedge clk) disable iff (rst) pend_anchor_load |-> pend_result)
+  assert property (@(posedge clk) disable iff (rst) pend_anchor_load |-> pend_result && !pend_stale)
   else $error("port %0d: pending grid anchored without a remainder", PORT_INDEX);
+
+  // Every anchor ends within 2 * NUM_PORTS * 40 cycles of the jump or the want that
+  // starts it
+  localparam int ANCHOR_MAX = 2 * NUM_PORTS * 40;
+  localparam int AGE_W = $clog2(ANCHOR_MAX + 1);
+
+  logic [AGE_W-1:0] run_age;
+  logic [AGE_W-1:0] pend_age;
+
+  always_ff @(posedge clk) begin
+    if (rst || run_restart) begin
+      run_age <= '0;
+    end else if (run_age != AGE_W'(ANCHOR_MAX)) begin
+      run_age <= run_age + AGE_W'(1);
+    end
+    if (rst || pend_restart) begin
+      pend_age <= '0;
+    end else if (pend_age != AGE_W'(ANCHOR_MAX)) begin
+      pend_age <= pend_age + AGE_W'(1);
+    end
+  end
+
+  a_run_anchor_bound :
+  assert property (@(posedge clk) disable iff (rst) run_want |-> run_age < AGE_W'(ANCHOR_MAX))
+  else $error("port %0d: running-grid anchor not done within %0d cycles", PORT_INDEX, ANCHOR_MAX);
+
+  a_pend_anchor_bound :
+  assert property (@(posedge clk) disable iff (rst) pend_want |-> pend_age < AGE_W'(ANCHOR_MAX))
+  else $error("port %0d: pending-grid anchor not done within %0d cycles", PORT_INDEX, ANCHOR_MAX);
 
   // Cover points
   c_first_swap :

@@ -1,5 +1,5 @@
-// One client of the shared remainder unit. The request holds until ack, which samples
-// the operands; done carries the remainder for one cycle.
+// One client of the shared remainder unit. The request holds its operands until ack, which
+// samples them, or until the client withdraws it. done carries the remainder for one cycle.
 interface dnd_egress_rem_if;
   import dnd_egress_pkg::*;
 
