@@ -444,6 +444,26 @@ module dnd_egress_port
       .pend_ready       (pend_ready)
   );
 
+  // Drops hold from a list start at the gate for four more cycles, while the selector's
+  // drop limits move to the longest runs of the list that the gate shows
+  localparam int DROP_HOLD = 5;
+  localparam int HOLD_W = $clog2(DROP_HOLD + 1);
+
+  logic              list_start;
+  logic [HOLD_W-1:0] drop_hold;
+
+  assign list_start = swap || (run_step && mode inside {MODE_SAFE_ANCHOR, MODE_SAFE_READY});
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drop_hold <= '0;
+    end else if (list_start) begin
+      drop_hold <= HOLD_W'(DROP_HOLD);
+    end else if (drop_hold != '0) begin
+      drop_hold <= drop_hold - HOLD_W'(1);
+    end
+  end
+
   // Windows
   logic fit_now;
   logic fit_next;
@@ -508,7 +528,8 @@ module dnd_egress_port
   assign gate.gate = gate_q;
   assign gate.grant_en = mode != MODE_SAFE_ANCHOR;
   assign gate.fit_en = fit_now;
-  assign gate.drop_en = run_valid && mode inside {MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY};
+  assign gate.drop_en = run_valid && mode inside {MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY}
+      && drop_hold == '0;
   assign gate.run_shift = run_param.run_shift;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc

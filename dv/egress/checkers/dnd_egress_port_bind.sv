@@ -15,6 +15,8 @@ bind dnd_egress_port dnd_egress_port_chk #(
     .grant_en         (gate.grant_en),
     .fit_en           (gate.fit_en),
     .drop_en          (gate.drop_en),
+    .longest          (gate.longest),
+    .run_shift        (gate.run_shift),
     .swap_pulse       (cfg.swap),
     .jump_pulse       (cfg.jump),
     .pending          (pending),

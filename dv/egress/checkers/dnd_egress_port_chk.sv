@@ -13,16 +13,18 @@ module dnd_egress_port_chk
     input logic rst,
 
     // Mode and outputs
-    input port_mode_e               mode,
-    input logic                     enable,
-    input logic       [NUM_VCS-1:0] gate,
-    input logic       [NUM_VCS-1:0] safe_mask,
-    input logic       [NUM_VCS-1:0] cur_mask,
-    input logic                     grant_en,
-    input logic                     fit_en,
-    input logic                     drop_en,
-    input logic                     swap_pulse,
-    input logic                     jump_pulse,
+    input port_mode_e                   mode,
+    input logic                         enable,
+    input logic       [    NUM_VCS-1:0] gate,
+    input logic       [    NUM_VCS-1:0] safe_mask,
+    input logic       [    NUM_VCS-1:0] cur_mask,
+    input logic                         grant_en,
+    input logic                         fit_en,
+    input logic                         drop_en,
+    input logic       [      RUN_W-1:0] longest   [NUM_VCS],
+    input logic       [RUN_SHIFT_W-1:0] run_shift,
+    input logic                         swap_pulse,
+    input logic                         jump_pulse,
 
     // Lists
     input logic pending,
@@ -116,6 +118,37 @@ module dnd_egress_port_chk
   a_drop_list :
   assert property (@(posedge clk) disable iff (rst) drop_en |-> run_valid && mode != MODE_FIRST)
   else $error("port %0d: drops without a running list", PORT_INDEX);
+
+  // No drop in the cycle of a list start at the gate and the four after it, and the
+  // longest runs and run unit change only with a swap
+  logic                              resume;
+  logic                              same_list;
+  logic [    NUM_VCS-1:0][RUN_W-1:0] longest_packed;
+  logic [    NUM_VCS-1:0][RUN_W-1:0] longest_q;
+  logic [RUN_SHIFT_W-1:0]            run_shift_q;
+
+  assign resume = run_step && safe_mode;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      longest_packed[v] = longest[v];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    same_list   <= run_valid && !swap;
+    longest_q   <= longest_packed;
+    run_shift_q <= run_shift;
+  end
+
+  a_drop_hold :
+  assert property (@(posedge clk) disable iff (rst) swap || resume |=> !drop_en [* 5])
+  else $error("port %0d: drop within four cycles of a list start", PORT_INDEX);
+
+  a_longest_switch :
+  assert property (@(posedge clk) disable iff (rst)
+      run_valid && same_list |-> longest_packed == longest_q && run_shift == run_shift_q)
+  else $error("port %0d: longest runs or run unit changed without a swap", PORT_INDEX);
 
   a_pending_passed :
   assert property (@(posedge clk) disable iff (rst) $rose(pending) |-> $past(pending_start))
