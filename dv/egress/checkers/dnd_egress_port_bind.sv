@@ -1,6 +1,7 @@
 // Port engine assertions, bound into every port
 bind dnd_egress_port dnd_egress_port_chk #(
     .PORT_INDEX(PORT_INDEX),
+    .NUM_PORTS (NUM_PORTS),
     .NUM_VCS   (NUM_VCS),
     .LIST_DEPTH(LIST_DEPTH)
 ) u_port_chk (
@@ -14,6 +15,8 @@ bind dnd_egress_port dnd_egress_port_chk #(
     .grant_en         (gate.grant_en),
     .fit_en           (gate.fit_en),
     .drop_en          (gate.drop_en),
+    .longest          (gate.longest),
+    .run_shift        (gate.run_shift),
     .swap_pulse       (cfg.swap),
     .jump_pulse       (cfg.jump),
     .pending          (pending),
@@ -21,6 +24,8 @@ bind dnd_egress_port dnd_egress_port_chk #(
     .run_valid        (run_valid),
     .run_bank         (run_bank),
     .jump             (jump),
+    .ordinary         (ordinary),
+    .ns_late          (ns_late),
     .swap             (swap),
     .run_step         (run_step),
     .after_ready      (after_ready),
@@ -28,6 +33,12 @@ bind dnd_egress_port dnd_egress_port_chk #(
     .pend_load        (pend_load),
     .run_anchor_load  (run_anchor_load),
     .pend_anchor_load (pend_anchor_load),
+    .run_on           (run_on),
+    .pend_on          (pend_on),
+    .run_target       (run_target),
+    .pend_target      (pend_target),
+    .run_skip         (u_run_watch.skip),
+    .pend_skip        (u_pend_watch.skip),
     .list_req         (list_rd.req),
     .list_we          (list_rd.we),
     .list_gnt         (list_rd.gnt),
@@ -38,6 +49,8 @@ bind dnd_egress_port dnd_egress_port_chk #(
     .table_gnt        (table_rd.gnt),
     .table_rvalid     (table_rd.rvalid),
     .table_addr       (table_rd.addr),
+    .run_want         (run_want),
+    .pend_want        (pend_want),
     .run_rem_req      (rem_run.req),
     .run_rem_ack      (rem_run.ack),
     .run_rem_done     (rem_run.done),

@@ -3,6 +3,7 @@ module dnd_egress_port_chk
   import dnd_egress_pkg::*;
 #(
     parameter int PORT_INDEX = 0,
+    parameter int NUM_PORTS = 8,
     parameter int NUM_VCS = 8,
     parameter int LIST_DEPTH = 64,
     localparam int LIST_ADDR_W = 1 + $clog2(LIST_DEPTH / 2),
@@ -12,16 +13,18 @@ module dnd_egress_port_chk
     input logic rst,
 
     // Mode and outputs
-    input port_mode_e               mode,
-    input logic                     enable,
-    input logic       [NUM_VCS-1:0] gate,
-    input logic       [NUM_VCS-1:0] safe_mask,
-    input logic       [NUM_VCS-1:0] cur_mask,
-    input logic                     grant_en,
-    input logic                     fit_en,
-    input logic                     drop_en,
-    input logic                     swap_pulse,
-    input logic                     jump_pulse,
+    input port_mode_e                   mode,
+    input logic                         enable,
+    input logic       [    NUM_VCS-1:0] gate,
+    input logic       [    NUM_VCS-1:0] safe_mask,
+    input logic       [    NUM_VCS-1:0] cur_mask,
+    input logic                         grant_en,
+    input logic                         fit_en,
+    input logic                         drop_en,
+    input logic       [      RUN_W-1:0] longest   [NUM_VCS],
+    input logic       [RUN_SHIFT_W-1:0] run_shift,
+    input logic                         swap_pulse,
+    input logic                         jump_pulse,
 
     // Lists
     input logic pending,
@@ -30,14 +33,24 @@ module dnd_egress_port_chk
     input logic run_bank,
 
     // Decisions in stage 3
-    input logic jump,
-    input logic swap,
-    input logic run_step,
-    input logic after_ready,
-    input logic run_load,
-    input logic pend_load,
-    input logic run_anchor_load,
-    input logic pend_anchor_load,
+    input logic            jump,
+    input logic            ordinary,
+    input logic [NS_W-1:0] ns_late,
+    input logic            swap,
+    input logic            run_step,
+    input logic            after_ready,
+    input logic            run_load,
+    input logic            pend_load,
+    input logic            run_anchor_load,
+    input logic            pend_anchor_load,
+
+    // Watches
+    input logic            run_on,
+    input logic            pend_on,
+    input logic [NS_W-1:0] run_target,
+    input logic [NS_W-1:0] pend_target,
+    input logic            run_skip,
+    input logic            pend_skip,
 
     // RAM reads
     input logic                    list_req,
@@ -51,7 +64,9 @@ module dnd_egress_port_chk
     input logic                    table_rvalid,
     input logic [TABLE_ADDR_W-1:0] table_addr,
 
-    // Remainder requests of the running and the pending grid
+    // Anchors and remainder requests of the running and the pending grid
+    input logic             run_want,
+    input logic             pend_want,
     input logic             run_rem_req,
     input logic             run_rem_ack,
     input logic             run_rem_done,
@@ -104,6 +119,37 @@ module dnd_egress_port_chk
   assert property (@(posedge clk) disable iff (rst) drop_en |-> run_valid && mode != MODE_FIRST)
   else $error("port %0d: drops without a running list", PORT_INDEX);
 
+  // No drop in the cycle of a list start at the gate and the four after it, and the
+  // longest runs and run unit change only with a swap
+  logic                              resume;
+  logic                              same_list;
+  logic [    NUM_VCS-1:0][RUN_W-1:0] longest_packed;
+  logic [    NUM_VCS-1:0][RUN_W-1:0] longest_q;
+  logic [RUN_SHIFT_W-1:0]            run_shift_q;
+
+  assign resume = run_step && safe_mode;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      longest_packed[v] = longest[v];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    same_list   <= run_valid && !swap;
+    longest_q   <= longest_packed;
+    run_shift_q <= run_shift;
+  end
+
+  a_drop_hold :
+  assert property (@(posedge clk) disable iff (rst) swap || resume |=> !drop_en [* 5])
+  else $error("port %0d: drop within four cycles of a list start", PORT_INDEX);
+
+  a_longest_switch :
+  assert property (@(posedge clk) disable iff (rst)
+      run_valid && same_list |-> longest_packed == longest_q && run_shift == run_shift_q)
+  else $error("port %0d: longest runs or run unit changed without a swap", PORT_INDEX);
+
   a_pending_passed :
   assert property (@(posedge clk) disable iff (rst) $rose(pending) |-> $past(pending_start))
   else $error("port %0d: pending without a passed check", PORT_INDEX);
@@ -132,6 +178,40 @@ module dnd_egress_port_chk
   a_load_not_jump :
   assert property (@(posedge clk) disable iff (rst) (run_load || pend_load) |-> !jump)
   else $error("port %0d: a watch was loaded by a jump sample", PORT_INDEX);
+
+  // A skipped crossing is spent by the first sample measured against the new target that
+  // lies at it or up to 16 ns past it
+  function automatic logic reached(input logic [NS_W-1:0] ns, input logic [NS_W-1:0] target);
+    logic [NS_W:0] past;
+    past = (ns >= target) ? {1'b0, ns} - {1'b0, target} : {1'b0, ns} + NS_PER_SEC - {1'b0, target};
+    return past <= (NS_W + 1)'(16);
+  endfunction
+
+  logic run_load_q;
+  logic pend_load_q;
+  logic run_reached;
+  logic pend_reached;
+  logic run_skip_due;
+  logic pend_skip_due;
+
+  always_ff @(posedge clk) begin
+    run_load_q  <= run_load;
+    pend_load_q <= pend_load;
+  end
+
+  assign run_reached = reached(ns_late, run_target);
+  assign pend_reached = reached(ns_late, pend_target);
+  assign run_skip_due = run_reached && run_skip && run_on && ordinary && !run_load && !run_load_q;
+  assign pend_skip_due = pend_reached && pend_skip && pend_on && ordinary && !pend_load
+      && !pend_load_q;
+
+  a_run_skip_spent :
+  assert property (@(posedge clk) disable iff (rst) run_skip_due |=> !run_skip)
+  else $error("port %0d: running watch still skips past its target", PORT_INDEX);
+
+  a_pend_skip_spent :
+  assert property (@(posedge clk) disable iff (rst) pend_skip_due |=> !pend_skip)
+  else $error("port %0d: pending watch still skips past its target", PORT_INDEX);
 
   a_step_ready :
   assert property (@(posedge clk) disable iff (rst) run_step |-> after_ready)
@@ -179,19 +259,29 @@ module dnd_egress_port_chk
       |-> pending && table_addr[TABLE_ADDR_W-2:0] <= (TABLE_ADDR_W - 1)'(1))
   else $error("port %0d: run table read of the edit bank at %h", PORT_INDEX, table_addr);
 
-  // Remainder requests: operands held until the ack, one in flight, and a grid anchored
-  // only from the remainder of its latest request
+  // Remainder requests: operands held until the ack unless a restart withdraws them, one
+  // in flight, and a grid anchored only from the remainder of a request acked after its
+  // last restart
+  logic run_restart;
+  logic pend_restart;
   logic run_in_flight;
   logic run_result;
+  logic run_stale;
   logic pend_in_flight;
   logic pend_result;
+  logic pend_stale;
+
+  assign run_restart  = jump || !run_want;
+  assign pend_restart = jump || !pend_want;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       run_in_flight  <= 1'b0;
       run_result     <= 1'b0;
+      run_stale      <= 1'b0;
       pend_in_flight <= 1'b0;
       pend_result    <= 1'b0;
+      pend_stale     <= 1'b0;
     end else begin
       if (run_rem_req && run_rem_ack) begin
         run_in_flight <= 1'b1;
@@ -200,6 +290,11 @@ module dnd_egress_port_chk
         run_in_flight <= 1'b0;
         run_result    <= 1'b1;
       end
+      if (run_restart) begin
+        run_stale <= 1'b1;
+      end else if (run_rem_req && run_rem_ack) begin
+        run_stale <= 1'b0;
+      end
       if (pend_rem_req && pend_rem_ack) begin
         pend_in_flight <= 1'b1;
         pend_result    <= 1'b0;
@@ -207,12 +302,17 @@ module dnd_egress_port_chk
         pend_in_flight <= 1'b0;
         pend_result    <= 1'b1;
       end
+      if (pend_restart) begin
+        pend_stale <= 1'b1;
+      end else if (pend_rem_req && pend_rem_ack) begin
+        pend_stale <= 1'b0;
+      end
     end
   end
 
   a_run_rem_hold :
   assert property (@(posedge clk) disable iff (rst)
-      run_rem_req && !run_rem_ack
+      run_rem_req && !run_rem_ack && !run_restart
       |=> run_rem_req && $stable(
       run_rem_dividend
   ) && $stable(
@@ -222,13 +322,23 @@ module dnd_egress_port_chk
 
   a_pend_rem_hold :
   assert property (@(posedge clk) disable iff (rst)
-      pend_rem_req && !pend_rem_ack
+      pend_rem_req && !pend_rem_ack && !pend_restart
       |=> pend_rem_req && $stable(
       pend_rem_dividend
   ) && $stable(
       pend_rem_divisor
   ))
   else $error("port %0d: pending-grid remainder request changed before its ack", PORT_INDEX);
+
+  a_run_rem_withdraw :
+  assert property (@(posedge clk) disable iff (rst)
+      run_rem_req && !run_rem_ack && run_restart |=> !run_rem_req)
+  else $error("port %0d: running-grid remainder request kept over a restart", PORT_INDEX);
+
+  a_pend_rem_withdraw :
+  assert property (@(posedge clk) disable iff (rst)
+      pend_rem_req && !pend_rem_ack && pend_restart |=> !pend_rem_req)
+  else $error("port %0d: pending-grid remainder request kept over a restart", PORT_INDEX);
 
   a_run_rem_operands :
   assert property (@(posedge clk) disable iff (rst)
@@ -243,12 +353,41 @@ module dnd_egress_port_chk
   else $error("port %0d: pending-grid remainder request out of range", PORT_INDEX);
 
   a_run_anchor_ack :
-  assert property (@(posedge clk) disable iff (rst) run_anchor_load |-> run_result)
+  assert property (@(posedge clk) disable iff (rst) run_anchor_load |-> run_result && !run_stale)
   else $error("port %0d: running grid anchored without a remainder", PORT_INDEX);
 
   a_pend_anchor_ack :
-  assert property (@(posedge clk) disable iff (rst) pend_anchor_load |-> pend_result)
+  assert property (@(posedge clk) disable iff (rst) pend_anchor_load |-> pend_result && !pend_stale)
   else $error("port %0d: pending grid anchored without a remainder", PORT_INDEX);
+
+  // Every anchor ends within 2 * NUM_PORTS * 40 cycles of the jump or the want that
+  // starts it
+  localparam int ANCHOR_MAX = 2 * NUM_PORTS * 40;
+  localparam int AGE_W = $clog2(ANCHOR_MAX + 1);
+
+  logic [AGE_W-1:0] run_age;
+  logic [AGE_W-1:0] pend_age;
+
+  always_ff @(posedge clk) begin
+    if (rst || run_restart) begin
+      run_age <= '0;
+    end else if (run_age != AGE_W'(ANCHOR_MAX)) begin
+      run_age <= run_age + AGE_W'(1);
+    end
+    if (rst || pend_restart) begin
+      pend_age <= '0;
+    end else if (pend_age != AGE_W'(ANCHOR_MAX)) begin
+      pend_age <= pend_age + AGE_W'(1);
+    end
+  end
+
+  a_run_anchor_bound :
+  assert property (@(posedge clk) disable iff (rst) run_want |-> run_age < AGE_W'(ANCHOR_MAX))
+  else $error("port %0d: running-grid anchor not done within %0d cycles", PORT_INDEX, ANCHOR_MAX);
+
+  a_pend_anchor_bound :
+  assert property (@(posedge clk) disable iff (rst) pend_want |-> pend_age < AGE_W'(ANCHOR_MAX))
+  else $error("port %0d: pending-grid anchor not done within %0d cycles", PORT_INDEX, ANCHOR_MAX);
 
   // Cover points
   c_first_swap :
