@@ -568,9 +568,12 @@ Where requests meet
 * List RAM reads: the port engine first, then the commit pass, then the bus. A bus write
   to an entry is a read and a write of its RAM word, and only the bus writes the list
   RAM, so the pair is never split by another writer.
-* A commit and a swap cannot meet, because a second commit waits for the first to end.
-  A cancel in the cycle of the swap is too late: the swap happens and the cancel finds
-  nothing to cancel.
+* A second commit waits for the first to end unless its write also cancels the first. A
+  cancel in the cycle of the swap is too late, so the swap happens and the cancel finds
+  nothing to cancel. The COMMIT of that write then commits the edit bank as the swap leaves
+  it, which holds the list that was running before, just as a COMMIT written after the
+  CANCEL would. The lock belongs to this new commit, and the refusal or swap of the one it
+  replaced does not release it.
 * A jump during an anchor restarts it. A jump sample never swaps, so a swap due on that
   sample waits for the re-anchored pending grid.
 * A drop and a grant of the same port go by rank, one per cycle.

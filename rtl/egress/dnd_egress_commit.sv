@@ -63,6 +63,12 @@ module dnd_egress_commit
   assign start = cfg.commit_req && cfg.enable;
   assign abort = cfg.cancel_req || !cfg.enable;
 
+  // A swap in the start cycle turns the banks over one cycle after we took the parameters,
+  // so we take them again from the new edit bank and check a cycle later
+  logic retake;
+
+  assign retake = state == CHECK && cfg.swap;
+
   always_comb begin
     state_next     = state;
     refuse         = 1'b0;
@@ -76,7 +82,9 @@ module dnd_egress_commit
     end else begin
       case (state)
         CHECK: begin
-          if (params_bad) begin
+          if (retake) begin
+            state_next = CHECK;
+          end else if (params_bad) begin
             refuse     = 1'b1;
             state_next = IDLE;
           end else begin
@@ -153,7 +161,7 @@ module dnd_egress_commit
       run_shift   <= '0;
       final_index <= '0;
     end else begin
-      if (start) begin
+      if (start || retake) begin
         bank      <= !cfg.run_bank;
         cycle     <= cfg.bank[!cfg.run_bank].cycle;
         phase     <= cfg.bank[!cfg.run_bank].phase;

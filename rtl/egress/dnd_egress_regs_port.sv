@@ -143,23 +143,32 @@ module dnd_egress_regs_port
 
   // Control and commands
   logic commit_q;
+  logic commit_settle;
   logic cancel_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      enable   <= 1'b0;
-      commit_q <= 1'b0;
-      cancel_q <= 1'b0;
+      enable        <= 1'b0;
+      commit_q      <= 1'b0;
+      commit_settle <= 1'b0;
+      cancel_q      <= 1'b0;
     end else begin
       if (take_ctrl) begin
         enable <= ctrl_enable;
       end
-      commit_q <= take_ctrl && ctrl_commit;
-      cancel_q <= take_ctrl && ctrl_cancel;
+      commit_q      <= take_ctrl && ctrl_commit;
+      commit_settle <= commit_q;
+      cancel_q      <= take_ctrl && ctrl_cancel;
     end
   end
 
-  // Commit lock. A COMMIT that also cancels starts a fresh commit.
+  // Commit lock. A COMMIT that also cancels starts a fresh commit. A refusal or swap seen
+  // in the two cycles after a COMMIT write belongs to the commit before, which a cancel
+  // reached too late, so it must not release the new commit's lock.
+  logic commit_ended;
+
+  assign commit_ended = (cfg.refused || cfg.swap) && !commit_q && !commit_settle;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       busy <= 1'b0;
@@ -167,7 +176,7 @@ module dnd_egress_regs_port
       busy <= 1'b1;
     end else if (take_ctrl && (ctrl_cancel || !ctrl_enable)) begin
       busy <= 1'b0;
-    end else if (cfg.refused || cfg.swap || !enable) begin
+    end else if (commit_ended || !enable) begin
       busy <= 1'b0;
     end
   end

@@ -44,8 +44,11 @@ module dnd_egress_commit_chk
 
   typedef logic [NUM_VCS-1:0][RUN_W-1:0] row_t;
 
-  // The commit as the registers see it
+  // The commit as the registers see it. A commit takes the edit bank as it stands after a
+  // swap in the cycle of the command, so the bank is sampled a cycle after it, while the
+  // lock keeps the parameters still.
   logic        live;
+  logic        taking;
   logic        bank;
   bank_param_t param;
   logic        params_ok;
@@ -55,14 +58,24 @@ module dnd_egress_commit_chk
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      taking <= 1'b0;
+    end else begin
+      taking <= commit_req && enable;
+    end
+    if (taking) begin
+      bank  <= !run_bank;
+      param <= bank_param[!run_bank];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
       live          <= 1'b0;
       asked         <= 1'b0;
       answered_zero <= 1'b0;
     end else begin
       if (commit_req && enable) begin
         live          <= 1'b1;
-        bank          <= !run_bank;
-        param         <= bank_param[!run_bank];
         asked         <= 1'b0;
         answered_zero <= 1'b0;
       end else if (cancel_req || !enable || refused || pending_start) begin

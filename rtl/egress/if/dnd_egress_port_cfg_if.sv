@@ -36,7 +36,7 @@ interface dnd_egress_port_cfg_if;
       output run_bank, mode, entry, pending, swap, jump
   );
   modport commit(
-      input enable, bank, commit_req, cancel_req, run_bank,
+      input enable, bank, commit_req, cancel_req, run_bank, swap,
       output checking, refused, short_valid, short_count
   );
   modport monitor(
