@@ -39,6 +39,7 @@ bind dnd_egress_regs_port dnd_egress_regs_port_chk u_regs_port_chk (
     .enable     (enable),
     .refused    (cfg.refused),
     .swap       (cfg.swap),
+    .pending    (cfg.pending),
     .commit_req (cfg.commit_req),
     .cancel_req (cfg.cancel_req),
     .bank0      (bank_q[0]),

@@ -14,6 +14,7 @@ module dnd_egress_regs_port_chk (
     input logic enable,
     input logic refused,
     input logic swap,
+    input logic pending,
     input logic commit_req,
     input logic cancel_req,
 
@@ -52,6 +53,57 @@ module dnd_egress_regs_port_chk (
       refused || swap || !enable || (ctrl_take && (ctrl_cancel || !ctrl_enable))
   ));
 
+  // The commit that owns the lock, from its COMMIT write to its own end. The commit unit
+  // decides at the earliest in the cycle after the command and reports a cycle later, so a
+  // refusal seen sooner is that of the commit before. A swap is the commit's own only when
+  // its list became pending after the command, and one seen in the command's cycle was
+  // decided before it.
+  logic command_q;
+  logic pending_q;
+  logic own_pending;
+  logic own_refused;
+  logic own_swap;
+  logic owner;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      command_q   <= 1'b0;
+      pending_q   <= 1'b0;
+      own_pending <= 1'b0;
+      owner       <= 1'b0;
+    end else begin
+      command_q <= commit_req;
+      pending_q <= pending;
+      if (commit_req || !pending) begin
+        own_pending <= 1'b0;
+      end else if (!pending_q) begin
+        own_pending <= 1'b1;
+      end
+      if (ctrl_take && ctrl_commit) begin
+        owner <= 1'b1;
+      end else if (ctrl_take && (ctrl_cancel || !ctrl_enable)) begin
+        owner <= 1'b0;
+      end else if (!enable || own_refused || own_swap) begin
+        owner <= 1'b0;
+      end
+    end
+  end
+
+  assign own_refused = refused && !commit_req && !command_q;
+  assign own_swap = swap && own_pending && !commit_req;
+
+  a_lock_held :
+  assert property (@(posedge clk) disable iff (rst) owner |-> busy)
+  else $error("regs: lock released while its commit is under way");
+
+  a_lock_released :
+  assert property (@(posedge clk) disable iff (rst) busy |-> owner)
+  else $error("regs: lock held after its commit ended");
+
+  a_refused_after_start :
+  assert property (@(posedge clk) disable iff (rst) commit_req |=> !refused)
+  else $error("regs: refusal reported in the cycle after the commit command");
+
   a_busy_enabled :
   assert property (@(posedge clk) disable iff (rst) busy && !enable |=> !busy);
 
@@ -80,6 +132,12 @@ module dnd_egress_regs_port_chk (
   // Cover points
   c_commit_with_cancel :
   cover property (@(posedge clk) disable iff (rst) commit_req && cancel_req);
+
+  c_commit_meets_swap :
+  cover property (@(posedge clk) disable iff (rst) commit_req && cancel_req ##[0:1] swap);
+
+  c_commit_meets_refusal :
+  cover property (@(posedge clk) disable iff (rst) commit_req && cancel_req && refused);
 
   c_refused_commit :
   cover property (@(posedge clk) disable iff (rst) ctrl_write && ctrl_commit && ctrl_error);
