@@ -309,6 +309,177 @@ task automatic test_random();
   end
 endtask
 
+// Byte time and overhead that give a one-byte frame a duration of exactly dur/256 ns
+task automatic set_duration(input longint dur);
+  longint whole;
+  whole = dur / NS_UNIT > 200 ? dur / NS_UNIT - 200 : 0;
+  sh_overhead = whole;
+  sh_byte_time[0] = dur - whole * NS_UNIT;
+endtask
+
+// Puts one frame of len bytes on VC v with drops on and grants off, and checks that it is
+// dropped or kept
+task automatic drop_case(input int v, input int len, input bit dropped, input string what);
+  int drops_before;
+  drain(2000);
+  run(CFG_SETTLE + 3);
+  len_min = len;
+  len_max = len;
+  drops_before = drops_total;
+  add_frame(v);
+  run(14);
+  if (dropped)
+    expect_that(q_len[v].size() == 0 && drops_total == drops_before + 1,
+                $sformatf("%s: head of VC %0d kept", what, v));
+  else
+    expect_that(q_len[v].size() == 1 && drops_total == drops_before,
+                $sformatf("%s: head of VC %0d dropped", what, v));
+
+  // A longest run of one unit drops any head
+  sh_longest[v] = 1;
+  run(RUN_AGE + 1);
+  drain(100);
+  sh_longest[v] = 0;
+endtask
+
+task automatic test_drop_rule();
+  int v;
+  longint longest_ns;
+  longint limit_ns;
+  set_mode(0, 1, 1);
+  always_open = 1'b1;
+  for (int u = 0; u < NUM_VCS; u++) sh_longest[u] = 0;
+  sh_rate = 0;
+
+  // The example of a 16 ns unit and a longest run of 1,008 ns keeps heads up to 896 ns
+  v = NUM_VCS - 1;
+  sh_shift = 4;
+  sh_longest[v] = 63;
+  set_duration(longint'(896) * NS_UNIT);
+  drop_case(v, 1, 1'b0, "896 ns under a 1,008 ns run");
+  sh_longest[v] = 63;
+  set_duration(longint'(896) * NS_UNIT + 1);
+  drop_case(v, 1, 1'b1, "896 ns and 1/256 under a 1,008 ns run");
+
+  for (int round = 0; round < 60; round++) begin
+    int len;
+    int longest;
+    longint dur;
+    v = $urandom_range(NUM_VCS - 1, 0);
+    sh_shift = $urandom_range(14, 0);
+    do longest = $urandom_range(254, 1);
+    while ((longint'(longest) << sh_shift) <= 97 + (longint'(1) << sh_shift)
+           || (longint'(longest) << sh_shift) > 65_000);
+    longest_ns = longint'(longest) << sh_shift;
+    limit_ns = longest_ns - 96 - (longint'(1) << sh_shift);
+    case (round % 4)
+      // Exactly at the limit, and 1/256 ns past it
+      0: begin
+        sh_longest[v] = longest;
+        set_duration(limit_ns * NS_UNIT);
+        drop_case(v, 1, 1'b0, $sformatf("%0d ns under a %0d ns run", limit_ns, longest_ns));
+        sh_longest[v] = longest;
+        set_duration(limit_ns * NS_UNIT + 1);
+        drop_case(v, 1, 1'b1, $sformatf("%0d ns and 1/256 under a %0d ns run", limit_ns,
+                                        longest_ns));
+      end
+      // A longer frame just inside the limit, then one byte-time step past it
+      1: begin
+        len = $urandom_range(MAX_FRAME_LEN, 2);
+        sh_overhead = limit_ns > longint'(len) * 255 ? limit_ns - longint'(len) * 255 : 0;
+        sh_byte_time[0] = (limit_ns - sh_overhead) * NS_UNIT / len;
+        dur = longint'(len) * sh_byte_time[0] + sh_overhead * NS_UNIT;
+        sh_longest[v] = longest;
+        drop_case(v, len, 1'b0, $sformatf("%0d/256 ns under a %0d ns run", dur, longest_ns));
+        sh_byte_time[0]++;
+        sh_longest[v] = longest;
+        drop_case(v, len, 1'b1, $sformatf("%0d/256 ns under a %0d ns run", dur + len,
+                                          longest_ns));
+      end
+      // Within 64 ns of the run, where the old rule kept the head
+      default: begin
+        if (round % 4 == 2) dur = longest_ns * NS_UNIT;
+        else dur = (longest_ns - 64) * NS_UNIT + 1 + $urandom_range(64 * NS_UNIT - 2, 0);
+        sh_longest[v] = longest;
+        set_duration(dur);
+        drop_case(v, 1, 1'b1, $sformatf("%0d/256 ns within 64 ns of a %0d ns run", dur,
+                                        longest_ns));
+      end
+    endcase
+  end
+endtask
+
+// Longest runs that change while drop_en stays low for the cycle of the change and the four
+// after. Head a is due for a drop only under the old runs and head b only under the new.
+task automatic drop_swap(input bit early_heads, input bit shift_changes);
+  int a;
+  int b;
+  int old_shift;
+  int new_shift;
+  int drops_before;
+  int raised;
+  int b_dropped;
+  a = 0;
+  b = NUM_VCS - 1;
+  old_shift = $urandom_range(6, 3);
+  new_shift = shift_changes ? old_shift + 1 : old_shift;
+
+  // Both heads last 1,000 ns. Under the old runs a has 10 units and b 200, and the new runs
+  // swap the two, in units twice as long when the shift changes too.
+  set_duration(longint'(1000) * NS_UNIT);
+  len_min = 1;
+  len_max = 1;
+  sh_shift = old_shift;
+  sh_longest[a] = 10;
+  sh_longest[b] = 200;
+  set_mode(0, 1, !early_heads);
+  run(CFG_SETTLE + 3);
+  drops_before = drops_total;
+  if (early_heads) begin
+    add_frame(a);
+    add_frame(b);
+    run(40);
+  end else begin
+    set_mode(0, 1, 1);
+    run(10);
+    add_frame(a);
+    add_frame(b);
+    run(2);
+  end
+
+  // The list starts
+  sh_shift = new_shift;
+  sh_longest[a] = shift_changes ? 100 : 200;
+  sh_longest[b] = shift_changes ? 5 : 10;
+  sh_drop_en = 1'b0;
+  run(5);
+  sh_drop_en = 1'b1;
+  raised = cycle + 1;
+  b_dropped = -1;
+  for (int k = 0; k < 40; k++) begin
+    tick();
+    if (r_out[at(cycle)] == OUT_DROP && r_out_vc[at(cycle)] == b) b_dropped = cycle;
+  end
+  expect_that(drops_total == drops_before + 1,
+              $sformatf("%0d drops across the change of runs, 1 expected",
+                        drops_total - drops_before));
+  expect_that(q_len[a].size() == 1, "head of VC a dropped under the old runs");
+  expect_that(b_dropped >= raised && b_dropped <= raised + 2,
+              $sformatf("head of VC b dropped in cycle %0d, drop_en raised in %0d", b_dropped,
+                        raised));
+
+  sh_longest[a] = 1;
+  run(RUN_AGE + 1);
+  drain(100);
+  for (int u = 0; u < NUM_VCS; u++) sh_longest[u] = 0;
+endtask
+
+task automatic test_drop_hold();
+  always_open = 1'b1;
+  for (int u = 0; u < NUM_VCS; u++) sh_longest[u] = 0;
+  for (int round = 0; round < 12; round++) drop_swap(round % 2, (round / 2) % 2);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "basic": test_basic();
@@ -322,6 +493,8 @@ task automatic run_test(input string name);
     "faults": test_faults();
     "config": test_config();
     "random": test_random();
+    "drop_rule": test_drop_rule();
+    "drop_hold": test_drop_hold();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

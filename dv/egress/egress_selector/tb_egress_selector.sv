@@ -12,6 +12,7 @@ module tb_egress_selector #(
   localparam int RUN_AGE = 3;
   localparam int QUEUE_MAX = 8;
   localparam longint MARGIN = longint'(64) << 8;
+  localparam longint DROP_LAG = longint'(32) << 8;
   localparam longint NS_UNIT = 256;
 
   typedef enum int {
@@ -187,6 +188,11 @@ module tb_egress_selector #(
     return longint'(len) * r_byte_time[i][rate] + (r_overhead[i] << BYTE_FRAC_W);
   endfunction
 
+  // Fit margin, window lag and one run unit
+  function automatic longint drop_margin(input int shift);
+    return MARGIN + DROP_LAG + ((longint'(1) << shift) << BYTE_FRAC_W);
+  endfunction
+
   function automatic bit rate_hold(input int g);
     return r_rate[at(g)] != r_rate[at(g-1)] || r_rate[at(g-1)] != r_rate[at(g-2)];
   endfunction
@@ -237,7 +243,8 @@ module tb_egress_selector #(
     used_dur = own ? own_dur
         : longint'(MAX_FRAME_LEN) * r_byte_time[ic][r_rate[i]] + (r_overhead[ic] << BYTE_FRAC_W);
     drop_ok = r_drop_en[i] && own && r_longest[il][v] != 0 && r_longest[il][v] != RUN_SAT
-        && own_dur > ((longint'(r_longest[il][v]) << r_shift[il]) << BYTE_FRAC_W);
+        && own_dur + drop_margin(r_shift[il])
+        > ((longint'(r_longest[il][v]) << r_shift[il]) << BYTE_FRAC_W);
     if (drop_ok) return OUT_DROP;
     fit_on = fit_late ? r_fit_en[at(r-1)] : r_fit_en[i];
     fit_ok = !fit_on || used_dur + MARGIN <= (r_window[at(r-1)][v] << BYTE_FRAC_W);
