@@ -18,6 +18,7 @@ package egress_port_model_pkg;
   // port may still show the windows and mode of the anchor in progress, and the grid start it
   // finds is that of the sample current when it ends.
   localparam int SETTLE = 24;
+  localparam int DROP_HOLD = 4;
 
   localparam int CLIENT_RUN = 0;
   localparam int CLIENT_PEND = 1;
@@ -287,6 +288,7 @@ package egress_port_model_pkg;
     // Per-step results
     bit time_event;
     bit jump_event;
+    bit list_start;
     longint event_cum;
     int loose_until;
     int reach_cut;
@@ -301,6 +303,7 @@ package egress_port_model_pkg;
     bit h_pending[HIST];
     bit h_bounded[HIST];
     bit h_bank[HIST];
+    bit h_start[HIST];
     sched_list h_run[HIST];
     longint h_win[HIST][MAX_VCS];
     bit h_wdef[HIST][MAX_VCS];
@@ -324,6 +327,9 @@ package egress_port_model_pkg;
     int window_bounds;
     int rebased_windows;
     int gate_checks;
+    int hold_checks;
+    int run_checks;
+    int run_switches;
 
     string errors[$];
     string choices[$];
@@ -360,6 +366,7 @@ package egress_port_model_pkg;
         h_pending[i] = 1'b0;
         h_bounded[i] = 1'b0;
         h_bank[i] = 1'b0;
+        h_start[i] = 1'b0;
         h_run[i] = null;
         h_safe[i] = '0;
         h_alt[i] = 1'b0;
@@ -384,6 +391,9 @@ package egress_port_model_pkg;
       window_bounds = 0;
       rebased_windows = 0;
       gate_checks = 0;
+      hold_checks = 0;
+      run_checks = 0;
+      run_switches = 0;
       failed = 1'b0;
     endfunction
 
@@ -416,8 +426,8 @@ package egress_port_model_pkg;
           disable_hold, cancel_spent, loose_until, gate, swap_due.size(), jump_due.size(),
           change_ns, settle_until[0], settle_until[1]);
       for (int j = s - SLACK - 2; j <= s; j++) begin
-        key = {key, $sformatf(" %0d %h %0d %0d %0d", h_mode[hi(j)], h_gate[hi(j)],
-                              h_entry[hi(j)], h_pending[hi(j)], h_bank[hi(j)])};
+        key = {key, $sformatf(" %0d %h %0d %0d %0d %0d", h_mode[hi(j)], h_gate[hi(j)],
+                              h_entry[hi(j)], h_pending[hi(j)], h_bank[hi(j)], h_start[hi(j)])};
         if (j >= s - 3) for (int v = 0; v < num_vcs; v++) key = {key, $sformatf(" %0d", h_win[hi(j)][v])};
       end
       return key;
@@ -441,6 +451,7 @@ package egress_port_model_pkg;
     function void begin_step();
       time_event = 1'b0;
       jump_event = 1'b0;
+      list_start = 1'b0;
       event_cum = 0;
     endfunction
 
@@ -712,6 +723,7 @@ package egress_port_model_pkg;
       time_event = 1'b1;
       event_cum = at_cum;
       swap_due.push_back(s);
+      list_start = 1'b1;
       entries_started++;
       list_events++;
       swaps++;
@@ -725,6 +737,7 @@ package egress_port_model_pkg;
       run_anchor = ANCHOR_NONE;
       time_event = 1'b1;
       event_cum = resume_cum;
+      list_start = 1'b1;
       entries_started++;
       list_events++;
       resumptions++;
@@ -870,6 +883,7 @@ package egress_port_model_pkg;
       h_pending[h] = pend != null;
       h_bounded[h] = bounded;
       h_bank[h] = run_bank;
+      h_start[h] = list_start;
       h_run[h] = run;
       h_safe[h] = log.safe_mask[i];
       for (int v = 0; v < MAX_VCS; v++) begin
@@ -908,6 +922,12 @@ package egress_port_model_pkg;
     endfunction
 
     // Checks of the port outputs of cycle c against this hypothesis
+    // Whether a list started on one of the samples first to last
+    function bit started(input int first, input int last);
+      for (int j = first; j <= last; j++) if (h_start[hi(j)]) return 1'b1;
+      return 1'b0;
+    endfunction
+
     function bit in_modes(input int first, input int last, input port_mode_e m);
       for (int j = first; j <= last; j++) if (h_mode[hi(j)] != m) return 1'b0;
       return 1'b1;
@@ -977,7 +997,7 @@ package egress_port_model_pkg;
         want_grant = m != MODE_SAFE_ANCHOR;
         want_fit = fit_mode(m);
         want_drop = m inside {MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY}
-            && h_run[hi(j)] != null;
+            && h_run[hi(j)] != null && !started(j - DROP_HOLD, j);
         if (log.grant_en[i] == want_grant
             && (m == MODE_SAFE_ANCHOR || log.fit_en[i] == want_fit)
             && log.drop_en[i] == want_drop)
@@ -989,20 +1009,64 @@ package egress_port_model_pkg;
       if (in_modes(c - 2, c, MODE_SAFE_ANCHOR) && log.grant_en[i])
         fail($sformatf("cycle %0d: grant_en high while SAFE_MASK shows in SAFE_ANCHOR", c));
 
-      // Longest runs of the running list
-      ok = 1'b1;
-      for (int j = c - SLACK; j <= c; j++) begin
-        if (h_run[hi(j)] != run || run == null) ok = 1'b0;
-        if (!(h_mode[hi(j)] inside {MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY})) ok = 1'b0;
+      // Drops held from a list start at the gates through the four cycles after, and given
+      // again in the cycle after that
+      if (started(c - 2 - DROP_HOLD, c - 2)) begin
+        hold_checks++;
+        if (log.drop_en[i])
+          fail($sformatf("cycle %0d: drop_en high within %0d cycles of a list start at the gates",
+                         c, DROP_HOLD));
+      end else if (h_start[hi(c-3-DROP_HOLD)]) begin
+        ok = 1'b1;
+        for (int j = c - SLACK; j <= c; j++) begin
+          if (h_mode[hi(j)] != MODE_RUNNING || h_run[hi(j)] != h_run[hi(c-2)]) ok = 1'b0;
+          if (h_alt[hi(j)]) ok = 1'b0;
+        end
+        if (ok) begin
+          hold_checks++;
+          if (!log.drop_en[i])
+            fail($sformatf("cycle %0d: drop_en still low %0d cycles after a list start at the gates",
+                           c, DROP_HOLD + 1));
+        end
       end
-      if (ok) begin
-        if (log.run_shift[i] != run.shift)
-          fail($sformatf("cycle %0d: run_shift %0d, expected %0d", c, log.run_shift[i],
-                         run.shift));
-        for (int v = 0; v < num_vcs; v++) begin
-          if (log.longest[i][v] != run.longest[v])
-            fail($sformatf("cycle %0d: longest[%0d] %0d, expected %0d", c, v,
-                           log.longest[i][v], run.longest[v]));
+
+      // Longest runs of the running list, which change with the gates at a list start
+      if (c - 2 > loose_until) begin
+        if (h_run[hi(c-2)] != null
+            && h_mode[hi(c-2)] inside {MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY})
+        begin
+          run_checks++;
+          if (h_start[hi(c-2)] && h_run[hi(c-3)] != null) begin
+            bit differ;
+            differ = h_run[hi(c-3)].shift != h_run[hi(c-2)].shift;
+            for (int v = 0; v < num_vcs; v++)
+              if (h_run[hi(c-3)].longest[v] != h_run[hi(c-2)].longest[v]) differ = 1'b1;
+            if (differ) run_switches++;
+          end
+          if (log.run_shift[i] != h_run[hi(c-2)].shift)
+            fail($sformatf("cycle %0d: run_shift %0d, expected %0d of the list at the gates", c,
+                           log.run_shift[i], h_run[hi(c-2)].shift));
+          for (int v = 0; v < num_vcs; v++) begin
+            if (log.longest[i][v] != h_run[hi(c-2)].longest[v])
+              fail($sformatf("cycle %0d: longest[%0d] %0d, expected %0d of the list at the gates",
+                             c, v, log.longest[i][v], h_run[hi(c-2)].longest[v]));
+          end
+        end
+      end else begin
+        ok = 1'b1;
+        for (int j = c - SLACK; j <= c; j++) begin
+          if (h_run[hi(j)] != run || run == null) ok = 1'b0;
+          if (!(h_mode[hi(j)] inside {MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY})) ok = 1'b0;
+        end
+        if (ok) begin
+          if (log.run_shift[i] != run.shift)
+            fail($sformatf("cycle %0d: run_shift %0d, expected %0d", c, log.run_shift[i],
+                           run.shift));
+          for (int v = 0; v < num_vcs; v++) begin
+            if (log.longest[i][v] != run.longest[v])
+              fail($sformatf("cycle %0d: longest[%0d] %0d, expected %0d", c, v,
+                             log.longest[i][v], run.longest[v]));
+          end
         end
       end
 

@@ -778,6 +778,8 @@ module tb_egress_port #(
     $display("%s: %0d cycles, %0d gate checks, %0d window checks (%0d from an earlier sample's time), %0d window bounds, %0d swaps, %0d resumptions, %0d entries, %0d list reads, %0d hypotheses at the end",
              test, cycle, m.gate_checks, m.window_checks, m.rebased_windows, m.window_bounds, m.swaps,
              m.resumptions, m.entries_started, list_reads, hyps.size());
+    $display("%s: %0d drop hold checks, %0d longest run checks, %0d at a swap to other runs",
+             test, m.hold_checks, m.run_checks, m.run_switches);
   endtask
 
   `include "egress_port_tests.svh"
