@@ -59,13 +59,13 @@ UNITS = {
 }
 
 # Suite that must catch a unit's faults: the unit's own testbench where it has one, else
-# the top-level suite of its block
+# the short mutant list of its block's top-level suite
 SUITES = {
-    "egress_time": "dv/egress/egress_top",
-    "egress_remainder": "dv/egress/egress_top",
-    "egress_commit": "dv/egress/egress_top",
+    "egress_time": "dv/egress/egress_top:mutant_tests.txt",
+    "egress_remainder": "dv/egress/egress_top:mutant_tests.txt",
+    "egress_commit": "dv/egress/egress_top:mutant_tests.txt",
     "egress_port": "dv/egress/egress_port",
-    "egress_list_ram": "dv/egress/egress_top",
+    "egress_list_ram": "dv/egress/egress_top:mutant_tests.txt",
     "egress_selector": "dv/egress/egress_selector",
     "egress_regs": "dv/egress/egress_regs",
 }

@@ -159,10 +159,14 @@ def prove(row, copy, args):
 
 
 def simulate(row, copy, args):
-    command = [sys.executable, str(copy / "dv/scripts/run_tests.py"), row["test"],
+    # A row's test is a suite, or SUITE:LIST for a shorter list of that suite
+    suite, _, test_list = row["test"].partition(":")
+    command = [sys.executable, str(copy / "dv/scripts/run_tests.py"), suite,
                f"--sim={args.sim}", f"--random-init={args.random_init}", f"--param={args.param}",
                "--build", "build/test", "--jobs", "1", "--known", "dv/mutants/none.txt",
                "--timeout", "600"]
+    if test_list:
+        command += ["--list", test_list]
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
     logs = "".join(path.read_text(errors="replace")
                    for path in (copy / "build/test").glob("*.log"))
