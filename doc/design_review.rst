@@ -122,3 +122,86 @@ covers the row now; a test is given as suite/test of make test.
      - Answers count only in a cycle with tx_valid high, the last open cycle is L - 1,
        and a link must answer in the cycle it sees the offer.
      - make model (offer model with a late link), regenerator/late_answer
+
+Egress scheduler
+----------------
+
+The egress scheduler's plan was reviewed the same way before its RTL was written, by a
+reviewer who had only the requirements and the plan. Rows E1 to E7 held for the plan and
+were fixed there. A reading of the RTL against the specification found row E8, a fault
+of the specification itself, which was fixed there and in the RTL. A test is given as
+suite/test of make test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1. A commit whose change time is itself a start of the new grid (1,000 s with
+       C = 125 µs) anchored its pending grid only when the bus reached the change time,
+       so the swap fell one whole cycle late, and eight ports on one change time ended
+       427 ns late.
+     - missed requirement
+     - The pending grid is anchored as soon as the commit check passes and tracked from
+       then on. The change-time compare uses the same bus sample as the crossing, and
+       the swap is on the first pending-grid start at or after the change time.
+     - egress_top/e1_common_change (every port commits one change time that is a grid
+       start, swap cycle checked by the model), egress_top/change_on_grid,
+       egress_port/swap_times
+   * - E2. The fit window ended only at the running list's own cycle end, so a long
+       frame granted before a swap, the first list or a resumption ran into another
+       VC's reserved window, and safe and no-list modes had no fit check.
+     - missed requirement
+     - Every list start ahead of the port is a window end, with entry 0 of the starting
+       list as the next entry. A safe port grants nothing until its anchors are done and
+       then checks against the resumption.
+     - egress_top/e2_gate_close (swap in mid-entry and on a cycle end with a long frame
+       waiting, a jump with a safe-mask VC backlogged, the first list after enable);
+       every grant of every top-level test is checked against its gate's closing
+   * - E3. With a lane lost, a 256-byte frame outlasts every window of a list of 500 ns
+       entries that keeps VC0 open for 20 µs, so VC0 is blocked while the lane is down.
+     - hang
+     - A run table per bank gives each entry's open run per VC, and the window is the
+       rest of the entry plus the next entry's run. A head that can never fit its VC's
+       longest run is dropped and counted.
+     - egress_top/e3_lane_loss_drop, egress_top/lane_loss, egress_selector/drops
+   * - E4. One VC backlogged with short frames and an always-ready link was granted every
+       fourth cycle, because the new head's length had to be registered, multiplied and
+       compared first.
+     - missed requirement
+     - Each queue also shows its second frame's length, so the next duration is ready
+       when the head is taken, and the selector picks for both outcomes of the present
+       grant.
+     - egress_top/e4_rate_rank (a grant in every cycle, no lower-priority grant while the
+       higher VC is eligible), egress_selector/rate
+   * - E5. With C = 1 µs and pending changes on all eight ports, a step queues 16 anchors
+       and the last ends 853 ns after the jump, past the next cycle start.
+     - missed requirement
+     - The list resumes at the first cycle start after its own anchor, and every anchor
+       ends within 2·NUM_PORTS·40 cycles of the last jump.
+     - egress_top/e5_jump_anchor (resumption cycle of every port and the anchor bound);
+       the port checker asserts the bound on every anchor of every test
+   * - E6. An entry cut by the cycle end to 1 ns is crossed in the same sample as the
+       cycle start, so entry 0 shows a cycle late and entry 1 cannot be fetched in time.
+     - minor
+     - An entry that the cycle end would cut below 32 ns is not started. The entry
+       before it runs to the cycle end, and the short interval is counted.
+     - egress_top/e6_short_entries, egress_port/e6_short, egress_port/model_examples
+   * - E7. Grants to two VCs in consecutive cycles leave two frames waiting for done
+       strobes, and one in-flight register loses the first one's overrun.
+     - minor
+     - A four-deep queue of frames in flight, popped in order by the done strobes.
+     - egress_top/e7_retry_overruns, egress_top/retry_overruns
+   * - E8. A head whose duration lies within the fit margin below its VC's longest run
+       can never fit, because the fit check wants 64 ns beyond the duration, and it was
+       never dropped, because the drop rule wanted the duration beyond the run. Its VC
+       stayed blocked.
+     - hang
+     - A head is dropped when its duration plus the fit margin, 32 ns for the window's
+       lag and one run unit exceeds the longest run. No drop is given in the four cycles
+       after a list start, so that the new list's runs are in place.
+     - egress_selector/drop_rule, egress_selector/drop_hold, the port testbench's hold
+       checks, and the selector checker's drop-reason assertion
