@@ -173,9 +173,13 @@ package dnd_egress_tb_pkg;
       return longint'(longest[v]) << shift;
     endfunction
 
-    // A head of this VC is dropped when its duration is above this run
+    // A head of this VC is dropped when its duration plus this margin is above its longest run
     function bit drops(int v);
       return longest[v] != 0 && longest[v] != 255;
+    endfunction
+
+    function longint drop_margin();
+      return (longint'(FIT_MARGIN_NS + DROP_LAG_NS) + (longint'(1) << shift)) << 8;
     endfunction
 
     function longint offset(longint ns);
@@ -1010,7 +1014,7 @@ package dnd_egress_tb_pkg;
           gate_list list = h.list_at[(t-k)%RING];
           if (list == null) continue;
           if (m != MODE_RUNNING && m != MODE_SAFE_ANCHOR && m != MODE_SAFE_READY) continue;
-          if (list.drops(v) && longest > (list.longest_ns(v) << 8)) legal = 1;
+          if (list.drops(v) && longest + list.drop_margin() > (list.longest_ns(v) << 8)) legal = 1;
         end
         if (!legal && h.death == "")
           h.death = $sformatf("drop of VC %0d (%0d bytes, %0d/256 ns) that its longest run keeps (%s)",
@@ -1174,7 +1178,7 @@ package dnd_egress_tb_pkg;
           if (!r.head_valid[p][v]) continue;
           if (h.running != null && h.running.drops(v) &&
               (h.mode == MODE_RUNNING || h.mode == MODE_SAFE_ANCHOR || h.mode == MODE_SAFE_READY) &&
-              d > (h.running.longest_ns(v) << 8))
+              d + h.running.drop_margin() > (h.running.longest_ns(v) << 8))
             dropping = 1;
           if (dropping) begin
             r.maybe[p][v] = 1'b1;
@@ -1271,6 +1275,17 @@ package dnd_egress_tb_pkg;
           // A link that falls again without a grant leaves nothing to check
           if (!served && waiting_grant && !waiting_drop && !(r1.link_ready[p] && r.link_ready[p]))
             continue;
+
+          // A drop waits behind a grant of equal or higher rank that waits for link_ready
+          if (!served && waiting_drop &&
+              !(r2.link_ready[p] && r1.link_ready[p] && r.link_ready[p])) begin
+            bit rival = 0;
+            for (int u = 0; u < num_vcs; u++)
+              if (u != v && (r2.maybe[p][u] | r1.maybe[p][u] | r.maybe[p][u]) &&
+                  prio(p, u) >= prio(p, v))
+                rival = 1;
+            if (rival) continue;
+          end
           work_checks++;
           if (!served)
             error($sformatf("cycle %0d: port %0d VC %0d %s and top-ranked since cycle %0d, nothing served",
