@@ -1,0 +1,36 @@
+// Port checks of the egress scheduler
+bind dnd_egress_top dnd_egress_top_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_VCS  (NUM_VCS)
+) u_top_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .head_valid   (head_valid),
+    .head_len     (head_len),
+    .next_valid   (next_valid),
+    .next_len     (next_len),
+    .grant_valid  (grant_valid),
+    .grant_vc     (grant_vc),
+    .grant_drop   (grant_drop),
+    .link_ready   (link_ready),
+    .link_done    (link_done),
+    .gate_mask    (gate_mask),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_awaddr (s_axi_awaddr),
+    .s_axi_wvalid (s_axi_wvalid),
+    .s_axi_wready (s_axi_wready),
+    .s_axi_wdata  (s_axi_wdata),
+    .s_axi_wstrb  (s_axi_wstrb),
+    .s_axi_bvalid (s_axi_bvalid),
+    .s_axi_bready (s_axi_bready),
+    .s_axi_bresp  (s_axi_bresp),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_araddr (s_axi_araddr),
+    .s_axi_rvalid (s_axi_rvalid),
+    .s_axi_rready (s_axi_rready),
+    .s_axi_rdata  (s_axi_rdata),
+    .s_axi_rresp  (s_axi_rresp),
+    .irq          (irq)
+);
