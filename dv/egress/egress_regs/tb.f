@@ -1,0 +1,9 @@
+-f rtl/egress/dnd_egress.f
+dv/models/fakeregfile_64x64.sv
+dv/models/fakeregfile_128x64.sv
+dv/egress/checkers/dnd_egress_top_chk.sv
+dv/egress/checkers/dnd_egress_top_bind.sv
++incdir+dv/egress/egress_regs
+dv/egress/common/egress_schedule_pkg.sv
+dv/egress/egress_regs/egress_axi_master.sv
+dv/egress/egress_regs/tb_egress_regs.sv
