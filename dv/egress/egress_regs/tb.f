@@ -1,6 +1,8 @@
 -f rtl/egress/dnd_egress.f
 dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_128x64.sv
+dv/egress/checkers/dnd_egress_selector_chk.sv
+dv/egress/checkers/dnd_egress_selector_bind.sv
 dv/egress/checkers/dnd_egress_top_chk.sv
 dv/egress/checkers/dnd_egress_top_bind.sv
 +incdir+dv/egress/egress_regs
