@@ -1,7 +1,7 @@
 // Gate control lists as they run, from the egress specification's list rules
 package egress_schedule_pkg;
 
-  localparam longint NS_PER_SEC = 64'd1_000_000_000;
+  localparam longint SECOND_NS = 64'd1_000_000_000;
   localparam longint MIN_INTERVAL = 32;
 
   function automatic logic [31:0] entry_word(logic [7:0] mask, int interval);
@@ -20,9 +20,6 @@ package egress_schedule_pkg;
     longint      starts[$];
     longint      lengths[$];
     int          short_count;
-    // A last entry written below 32 ns, which the rules do not settle as short or not,
-    // so tests keep clear of it
-    bit          short_unsettled;
 
     function new(longint cycle_ns, longint phase);
       this.cycle_ns = cycle_ns;
@@ -44,23 +41,20 @@ package egress_schedule_pkg;
       starts.delete();
       lengths.delete();
       short_count = 0;
-      short_unsettled = 1'b0;
       for (int k = 0; k < n; k++) begin
         longint stretched = intervals[k] < MIN_INTERVAL ? MIN_INTERVAL : intervals[k];
         bit lengthened = intervals[k] < MIN_INTERVAL;
         starts.push_back(start);
+        if (lengthened) short_count++;
         if (k == n - 1 || start + stretched >= cycle_ns) begin
           lengths.push_back(cycle_ns - start);
-          if (lengthened) short_unsettled = 1'b1;
           break;
         end
         if (cycle_ns - (start + stretched) < MIN_INTERVAL) begin
           lengths.push_back(cycle_ns - start);
-          if (lengthened) short_unsettled = 1'b1;
           short_count++;
           break;
         end
-        if (lengthened) short_count++;
         lengths.push_back(stretched);
         start += stretched;
       end

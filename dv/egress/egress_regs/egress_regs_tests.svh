@@ -793,7 +793,6 @@ task automatic accept(input int port, input gate_list list, input string why, in
   clear_causes(port);
   commit(port);
   wait_pending(port, why);
-  check(!list.short_unsettled, {why, ": the test list has a short last entry"});
   short_total += list.short_count;
   expect_reg(port_reg(port, REG_SHORT), short_total, '1, $sformatf("%s, %0d short intervals",
                                                                     why, list.short_count));
@@ -901,6 +900,21 @@ task automatic test_short();
   list.build();
   check(list.short_count == 0 && list.started == 1, "model: cut list");
   accept(port, list, "2000 and 10 ns", short_total);
+
+  // A last entry below 32 ns counts although it runs to the cycle end
+  list = new(1000, 0);
+  list.add(8'h1, 40);
+  list.add(8'h2, 10);
+  list.build();
+  check(list.short_count == 1 && list.started == 2 && list.lengths[1] == 960, "model: short last entry");
+  accept(port, list, "40 and 10 ns", short_total);
+  list = new(1000, 0);
+  list.add(8'h1, 950);
+  list.add(8'h2, 10);
+  list.add(8'h3, 100);
+  list.build();
+  check(list.short_count == 2 && list.started == 2, "model: short entry that ends the list");
+  accept(port, list, "950, 10 and 100 ns", short_total);
 
   // The counter clears on a write
   reg_write(port_reg(port, REG_SHORT), 0);

@@ -1,8 +1,14 @@
 -f rtl/egress/dnd_egress.f
 dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_128x64.sv
+dv/egress/checkers/dnd_egress_commit_chk.sv
+dv/egress/checkers/dnd_egress_commit_bind.sv
+dv/egress/checkers/dnd_egress_remainder_chk.sv
+dv/egress/checkers/dnd_egress_remainder_bind.sv
 dv/egress/checkers/dnd_egress_selector_chk.sv
 dv/egress/checkers/dnd_egress_selector_bind.sv
+dv/egress/checkers/dnd_egress_time_chk.sv
+dv/egress/checkers/dnd_egress_time_bind.sv
 dv/egress/checkers/dnd_egress_top_chk.sv
 dv/egress/checkers/dnd_egress_top_bind.sv
 +incdir+dv/egress/egress_regs

@@ -59,8 +59,8 @@ module tb_egress_regs #(
       invalid_left = jump_length;
     end
     source_thirds += 5;
-    if (source_thirds >= 3 * NS_PER_SEC) begin
-      source_thirds -= 3 * NS_PER_SEC;
+    if (source_thirds >= 3 * SECOND_NS) begin
+      source_thirds -= 3 * SECOND_NS;
       source_sec++;
     end
     time_valid <= invalid_left == 0;
