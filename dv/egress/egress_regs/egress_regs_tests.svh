@@ -657,6 +657,7 @@ task automatic test_commit_disabled();
   check_all_open("DISABLED");
 
   // Clearing ENABLE cancels a pending commit and keeps the banks
+  reg_write(port_reg(port, REG_CTRL), CTRL_ENABLE);
   prepare(port, list, 2, 1'b1);
   commit(port);
   wait_pending(port, "commit before the disable");
