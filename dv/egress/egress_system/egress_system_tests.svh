@@ -388,9 +388,9 @@ task automatic report_window(input string what);
     sum += followers[p].error_sum_ns;
     if (followers[p].worst_error_ns > worst) worst = followers[p].worst_error_ns;
   end
-  $display("%s: %0d gate edges measured, worst %.3f ns, mean %.3f ns, %0d over %.3f ns, %0d cycles off the list",
+  $display("%s: %0d gate edges measured so far, worst %.3f ns, mean %.3f ns, %0d over %.3f ns, %0d cycles off the list",
            what, edges, worst, edges > 0 ? sum / real'(edges) : 0.0, over, EDGE_BOUND_NS, mismatches);
-  $display("%s: time error of Dornoch-DPLL over %0d updates: worst %.3f ns, mean %.3f ns, %0d outside %.1f ns",
+  $display("%s: time error of Dornoch-DPLL so far, %0d updates: worst %.3f ns, mean %.3f ns, %0d outside %.1f ns",
            what, te.total, te.worst / 1000.0, te.total > 0 ? te.sum / real'(te.total) / 1000.0 : 0.0,
            te.total - te.in_limit, TE_LIMIT_NS);
 endtask
@@ -419,6 +419,9 @@ task automatic test_lock_step();
   longint change_sec;
   longint change_ns;
   longint before_sec;
+  longint before_ns;
+  longint before_cycle;
+  real moved_ns;
   longint lock_cycle;
   int runs_before;
   cycle_limit = 30_000_000;
@@ -483,11 +486,15 @@ task automatic test_lock_step();
   runs_before = jump_runs;
   @(negedge clk);
   before_sec = longint'(time_sec);
+  before_ns = longint'(time_ns);
+  before_cycle = cycle;
   software_step(1, 32'd0, "+1 s step");
   repeat (list_cycles * LIST_CYCLE_CYCLES) @(posedge clk);
   @(negedge clk);
-  check(longint'(time_sec) - before_sec == 1, $sformatf("+1 s step: seconds moved from %0d to %0d",
-                                                        before_sec, time_sec));
+  moved_ns = real'((longint'(time_sec) - before_sec) * SECOND_NS + longint'(time_ns) - before_ns) -
+      real'(cycle - before_cycle) * BUS_CYCLE_NS - 1.0e9;
+  check(moved_ns < 100.0 && moved_ns > -100.0, $sformatf(
+        "+1 s step: bus moved %.1f ns more than 1 s and the elapsed cycles", moved_ns));
   check(jump_runs == runs_before, $sformatf("+1 s step: %0d runs of jump samples", jump_runs - runs_before));
   check(dut.csr.mode == MODE_TRACK, "+1 s step: Dornoch-DPLL left TRACK");
   for (int p = 0; p < EGRESS_PORTS; p++) begin
