@@ -615,7 +615,7 @@ task automatic test_locks();
 
   // Pending: the port is FIRST, the registers stay locked and the others stay writable
   wait_pending(port, "commit with a far change time");
-  expect_reg(port_reg(port, REG_STATUS), MODE_FIRST | STATUS_PENDING, STATUS_FLAGS, "pending first list");
+  expect_reg(port_reg(port, REG_STATUS), MODE_FIRST | STATUS_PENDING, '1, "pending first list");
   check_locked(port, "pending");
   reg_write(port_reg(port, REG_SAFE_MASK), 32'h3C);
   reg_write(port_reg(port, REG_OVERHEAD), 32'h1F);
@@ -629,7 +629,7 @@ task automatic test_locks();
 
   // A cancel unlocks, with the contents kept
   cancel(port);
-  expect_reg(port_reg(port, REG_STATUS), MODE_IDLE, STATUS_FLAGS, "after CANCEL");
+  expect_reg(port_reg(port, REG_STATUS), MODE_IDLE, '1, "after CANCEL");
   expect_reg(port_reg(port, REG_EDIT_CYCLE), 32'd1000, '1, "EDIT_CYCLE after CANCEL");
   expect_reg(port_reg(port, REG_EDIT_PHASE), 32'd20, '1, "EDIT_PHASE after CANCEL");
   expect_reg(port_reg(port, REG_EDIT_SHIFT), 32'd3, '1, "EDIT_SHIFT after CANCEL");
@@ -695,7 +695,7 @@ task automatic test_commit_cancel();
   expect_write(port_reg(port, REG_CTRL), CTRL_ENABLE | CTRL_COMMIT, SLVERR, "second COMMIT in check");
   wait_pending(port, "first commit");
   expect_write(port_reg(port, REG_CTRL), CTRL_ENABLE | CTRL_COMMIT, SLVERR, "second COMMIT while pending");
-  expect_reg(port_reg(port, REG_STATUS), MODE_FIRST | STATUS_PENDING, STATUS_FLAGS,
+  expect_reg(port_reg(port, REG_STATUS), MODE_FIRST | STATUS_PENDING, '1,
              "still pending after the refused COMMIT");
 
   // COMMIT with CANCEL starts afresh
@@ -1156,6 +1156,9 @@ task automatic test_status_fields();
         read_status(port, status);
         if (status[2:0] == MODE_SAFE_ANCHOR) saw_anchor = 1'b1;
         if (status[2:0] == MODE_SAFE_READY) saw_ready = 1'b1;
+        if (status[2:0] != MODE_RUNNING) begin
+          check(status[13:8] == 0, $sformatf("STATUS.ENTRY %0d in mode %0d", status[13:8], status[2:0]));
+        end
       end while (!(saw_anchor && status[2:0] == MODE_RUNNING) && cycle - start < 75_000);
     end
   join
@@ -1171,9 +1174,9 @@ task automatic test_status_fields();
   reg_write(port_reg(port, REG_CTRL), 0);
   repeat (3) @(negedge clk);
   check_gates(ALL_OPEN, port, "four cycles after the disable");
-  expect_reg(port_reg(port, REG_STATUS), MODE_DISABLED | STATUS_RUN_BANK, STATUS_FLAGS, "disabled");
+  expect_reg(port_reg(port, REG_STATUS), MODE_DISABLED | STATUS_RUN_BANK, '1, "disabled");
   reg_write(port_reg(port, REG_CTRL), CTRL_ENABLE);
-  expect_reg(port_reg(port, REG_STATUS), MODE_IDLE | STATUS_RUN_BANK, STATUS_FLAGS, "enabled again");
+  expect_reg(port_reg(port, REG_STATUS), MODE_IDLE | STATUS_RUN_BANK, '1, "enabled again");
   finish_test();
 endtask
 

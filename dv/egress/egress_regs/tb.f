@@ -3,6 +3,8 @@ dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_128x64.sv
 dv/egress/checkers/dnd_egress_commit_chk.sv
 dv/egress/checkers/dnd_egress_commit_bind.sv
+dv/egress/checkers/dnd_egress_port_chk.sv
+dv/egress/checkers/dnd_egress_port_bind.sv
 dv/egress/checkers/dnd_egress_remainder_chk.sv
 dv/egress/checkers/dnd_egress_remainder_bind.sv
 dv/egress/checkers/dnd_egress_selector_chk.sv
