@@ -22,5 +22,9 @@ rtl/egress/dnd_egress_selector_pick.sv
 rtl/egress/dnd_egress_selector_duration.sv
 rtl/egress/dnd_egress_selector_inflight.sv
 rtl/egress/dnd_egress_selector.sv
+rtl/egress/dnd_egress_regs_counter.sv
+rtl/egress/dnd_egress_regs_axi.sv
+rtl/egress/dnd_egress_regs_port.sv
+rtl/egress/dnd_egress_regs_list.sv
 rtl/egress/dnd_egress_regs.sv
 rtl/egress/dnd_egress_top.sv
