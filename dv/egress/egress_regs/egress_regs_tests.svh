@@ -145,10 +145,8 @@ function automatic logic [31:0] held_bits(int offset);
   endcase
 endfunction
 
-// Bits that a read-back can be compared on. The VC priority fields of absent VCs are not
-// settled by the register table.
+// Bits that a read-back can be compared on
 function automatic logic [31:0] compare_bits(int offset);
-  if (offset == REG_VC_PRIORITY) return priority_bits();
   return 32'hFFFF_FFFF;
 endfunction
 
@@ -655,6 +653,21 @@ task automatic test_commit_disabled();
   expect_reg(port_reg(port, REG_IRQ_STATUS), 0, '1, "a bus refusal sets no cause");
   check_unlocked(port, "after COMMIT on a DISABLED port");
   check_all_open("DISABLED");
+
+  // ENABLE and COMMIT in one write enable the port and start the commit
+  prepare(port, list, 0, 1'b1);
+  commit(port);
+  read_status(port, status);
+  check((status & (STATUS_MODE | STATUS_CHECKING | STATUS_PENDING)) != MODE_DISABLED && (status[5] || status[6]),
+        $sformatf("ENABLE and COMMIT to a DISABLED port: STATUS 0x%08x", status));
+  wait_pending(port, "ENABLE and COMMIT in one write");
+  cancel(port);
+
+  // COMMIT with ENABLE clear on an enabled port is refused and changes nothing
+  expect_write(port_reg(port, REG_CTRL), CTRL_COMMIT, SLVERR, "COMMIT clearing ENABLE");
+  expect_reg(port_reg(port, REG_STATUS), MODE_IDLE, '1, "after COMMIT clearing ENABLE");
+  expect_reg(port_reg(port, REG_CTRL), CTRL_ENABLE, '1, "CTRL after COMMIT clearing ENABLE");
+  reg_write(port_reg(port, REG_CTRL), 0);
 
   // Clearing ENABLE cancels a pending commit and keeps the banks
   reg_write(port_reg(port, REG_CTRL), CTRL_ENABLE);

@@ -29,16 +29,21 @@ dv/checkers/dnd_top_reset_bind.sv
 dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_128x64.sv
 dv/egress/checkers/dnd_egress_commit_chk.sv
-dv/egress/checkers/dnd_egress_commit_bind.sv
+dv/egress/checkers/dnd_egress_list_ram_chk.sv
 dv/egress/checkers/dnd_egress_port_chk.sv
-dv/egress/checkers/dnd_egress_port_bind.sv
+dv/egress/checkers/dnd_egress_regs_chk.sv
+dv/egress/checkers/dnd_egress_regs_port_chk.sv
 dv/egress/checkers/dnd_egress_remainder_chk.sv
-dv/egress/checkers/dnd_egress_remainder_bind.sv
 dv/egress/checkers/dnd_egress_selector_chk.sv
-dv/egress/checkers/dnd_egress_selector_bind.sv
 dv/egress/checkers/dnd_egress_time_chk.sv
-dv/egress/checkers/dnd_egress_time_bind.sv
 dv/egress/checkers/dnd_egress_top_chk.sv
+dv/egress/checkers/dnd_egress_commit_bind.sv
+dv/egress/checkers/dnd_egress_list_ram_bind.sv
+dv/egress/checkers/dnd_egress_port_bind.sv
+dv/egress/checkers/dnd_egress_regs_bind.sv
+dv/egress/checkers/dnd_egress_remainder_bind.sv
+dv/egress/checkers/dnd_egress_selector_bind.sv
+dv/egress/checkers/dnd_egress_time_bind.sv
 dv/egress/checkers/dnd_egress_top_bind.sv
 +incdir+dv/egress/egress_system
 dv/top/dnd_tb_pkg.sv
