@@ -59,6 +59,12 @@ module dnd_egress_top_chk #(
 
   assign in_reset = !rst_n || release_edges != 2'd3;
 
+  // disable iff acts on the values after the release edge, so each check also needs the
+  // sampled state to be out of reset, or the release edge itself would be checked
+  logic live;
+
+  assign live = !in_reset;
+
   // The synchronizer sees no falling edge of rst_n at time zero, so the first edge is left out
   logic started = 1'b0;
 
@@ -80,7 +86,7 @@ module dnd_egress_top_chk #(
   assert property (@(negedge clk) started && in_reset |-> quiet);
 
   a_irq_known :
-  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(irq));
+  assert property (@(posedge clk) disable iff (in_reset) live |-> !$isunknown(irq));
 
   // Per port: grants, drops and frames in flight
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -100,39 +106,39 @@ module dnd_egress_top_chk #(
 
     a_grant_known :
     assert property (@(posedge clk) disable iff (in_reset)
-        !$isunknown(grant_valid[p]) && (!grant_valid[p] || !$isunknown({grant_vc[p], grant_drop[p]})));
+        live |-> !$isunknown(grant_valid[p]) && (!grant_valid[p] || !$isunknown({grant_vc[p], grant_drop[p]})));
 
     a_gate_known :
-    assert property (@(posedge clk) disable iff (in_reset) !$isunknown(gate_mask[p]));
+    assert property (@(posedge clk) disable iff (in_reset) live |-> !$isunknown(gate_mask[p]));
 
     a_grant_vc_range :
-    assert property (@(posedge clk) disable iff (in_reset) taken |-> 32'(grant_vc[p]) < NUM_VCS);
+    assert property (@(posedge clk) disable iff (in_reset) live && taken |-> 32'(grant_vc[p]) < NUM_VCS);
 
     a_grant_head_valid :
-    assert property (@(posedge clk) disable iff (in_reset) taken |-> head_valid[p][grant_vc[p]]);
+    assert property (@(posedge clk) disable iff (in_reset) live && taken |-> head_valid[p][grant_vc[p]]);
 
     a_grant_link_ready :
-    assert property (@(posedge clk) disable iff (in_reset) granted |-> link_ready[p]);
+    assert property (@(posedge clk) disable iff (in_reset) live && granted |-> link_ready[p]);
 
     a_grant_gate_open :
-    assert property (@(posedge clk) disable iff (in_reset) granted |-> gate_mask[p][grant_vc[p]]);
+    assert property (@(posedge clk) disable iff (in_reset) live && granted |-> gate_mask[p][grant_vc[p]]);
 
     // grant_valid must not depend on link_done of the same cycle, so the count at the start
     // of the cycle decides
     a_grant_in_flight :
-    assert property (@(posedge clk) disable iff (in_reset) granted |-> in_flight < IN_FLIGHT_MAX);
+    assert property (@(posedge clk) disable iff (in_reset) live && granted |-> in_flight < IN_FLIGHT_MAX);
 
     a_in_flight_bound :
-    assert property (@(posedge clk) disable iff (in_reset) in_flight <= IN_FLIGHT_MAX);
+    assert property (@(posedge clk) disable iff (in_reset) live |-> in_flight <= IN_FLIGHT_MAX);
 
     // Neighbour faults
     a_done_in_flight :
     assert property (@(posedge clk) disable iff (in_reset || !neighbour_checks)
-        link_done[p] |-> in_flight != 0);
+        live && link_done[p] |-> in_flight != 0);
 
     a_ready_in_flight :
     assert property (@(posedge clk) disable iff (in_reset || !neighbour_checks)
-        link_ready[p] |-> in_flight < IN_FLIGHT_MAX);
+        live && link_ready[p] |-> in_flight < IN_FLIGHT_MAX);
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       logic kept;
@@ -141,20 +147,20 @@ module dnd_egress_top_chk #(
 
       a_head_held :
       assert property (@(posedge clk) disable iff (in_reset || !neighbour_checks)
-          kept |=> head_valid[p][v]);
+          live && kept |=> head_valid[p][v]);
 
       a_head_len_stable :
       assert property (@(posedge clk) disable iff (in_reset || !neighbour_checks)
-          kept |=> !head_valid[p][v] || $stable(head_len[p][v]));
+          live && kept |=> !head_valid[p][v] || $stable(head_len[p][v]));
 
       a_head_len_range :
       assert property (@(posedge clk) disable iff (in_reset || !neighbour_checks)
-          head_valid[p][v] |-> head_len[p][v] != '0 &&
+          live && head_valid[p][v] |-> head_len[p][v] != '0 &&
           32'(head_len[p][v]) <= dnd_egress_pkg::MAX_FRAME_LEN);
 
       a_next_len_range :
       assert property (@(posedge clk) disable iff (in_reset || !neighbour_checks)
-          next_valid[p][v] |-> next_len[p][v] != '0 &&
+          live && next_valid[p][v] |-> next_len[p][v] != '0 &&
           32'(next_len[p][v]) <= dnd_egress_pkg::MAX_FRAME_LEN);
     end
   end
@@ -182,62 +188,62 @@ module dnd_egress_top_chk #(
 
   a_axi_outputs_known :
   assert property (@(posedge clk) disable iff (in_reset)
-      !$isunknown({s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid}));
+      live |-> !$isunknown({s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid}));
 
   // No response without a request whose handshakes are complete
   a_b_after_request :
-  assert property (@(posedge clk) disable iff (in_reset) s_axi_bvalid |-> aw_open > 0 && w_open > 0);
+  assert property (@(posedge clk) disable iff (in_reset) live && s_axi_bvalid |-> aw_open > 0 && w_open > 0);
 
   a_r_after_request :
-  assert property (@(posedge clk) disable iff (in_reset) s_axi_rvalid |-> ar_open > 0);
+  assert property (@(posedge clk) disable iff (in_reset) live && s_axi_rvalid |-> ar_open > 0);
 
   a_b_response_code :
   assert property (@(posedge clk) disable iff (in_reset)
-      s_axi_bvalid |-> s_axi_bresp == 2'b00 || s_axi_bresp == 2'b10);
+      live && s_axi_bvalid |-> s_axi_bresp == 2'b00 || s_axi_bresp == 2'b10);
 
   a_r_response_code :
   assert property (@(posedge clk) disable iff (in_reset)
-      s_axi_rvalid |-> s_axi_rresp == 2'b00 || s_axi_rresp == 2'b10);
+      live && s_axi_rvalid |-> s_axi_rresp == 2'b00 || s_axi_rresp == 2'b10);
 
   // Responses are held until taken
   a_b_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bresp));
+      live && s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bresp));
 
   a_r_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rdata) && $stable(s_axi_rresp));
+      live && s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rdata) && $stable(s_axi_rresp));
 
   // One write and one read at a time, each channel register ready while it is empty
   a_aw_one :
-  assert property (@(posedge clk) disable iff (in_reset) s_axi_awvalid && s_axi_awready |-> aw_open == 0);
+  assert property (@(posedge clk) disable iff (in_reset) live && s_axi_awvalid && s_axi_awready |-> aw_open == 0);
 
   a_w_one :
-  assert property (@(posedge clk) disable iff (in_reset) s_axi_wvalid && s_axi_wready |-> w_open == 0);
+  assert property (@(posedge clk) disable iff (in_reset) live && s_axi_wvalid && s_axi_wready |-> w_open == 0);
 
   a_ar_one :
-  assert property (@(posedge clk) disable iff (in_reset) s_axi_arvalid && s_axi_arready |-> ar_open == 0);
+  assert property (@(posedge clk) disable iff (in_reset) live && s_axi_arvalid && s_axi_arready |-> ar_open == 0);
 
   a_aw_ready_empty :
-  assert property (@(posedge clk) disable iff (in_reset) aw_open == 0 |-> s_axi_awready);
+  assert property (@(posedge clk) disable iff (in_reset) live && aw_open == 0 |-> s_axi_awready);
 
   a_w_ready_empty :
-  assert property (@(posedge clk) disable iff (in_reset) w_open == 0 |-> s_axi_wready);
+  assert property (@(posedge clk) disable iff (in_reset) live && w_open == 0 |-> s_axi_wready);
 
   a_ar_ready_empty :
-  assert property (@(posedge clk) disable iff (in_reset) ar_open == 0 |-> s_axi_arready);
+  assert property (@(posedge clk) disable iff (in_reset) live && ar_open == 0 |-> s_axi_arready);
 
   // The master side: a request is held until it is taken
   a_aw_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr));
+      live && s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr));
 
   a_w_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(s_axi_wdata) && $stable(s_axi_wstrb));
+      live && s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(s_axi_wdata) && $stable(s_axi_wstrb));
 
   a_ar_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr));
+      live && s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr));
 
 endmodule

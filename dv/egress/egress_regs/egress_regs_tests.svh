@@ -290,6 +290,13 @@ function automatic int edit_bank(int port);
   return 1 - run_bank[port];
 endfunction
 
+// Every entry of a bank that software can write, so that later reads compare known values
+task automatic fill_bank(input int port, input int bank, input logic [31:0] seed);
+  for (int entry = 0; entry < LIST_DEPTH; entry++) begin
+    reg_write(list_addr(port, bank, entry), seed ^ (32'(entry) * 32'h0101_0A0B));
+  end
+endtask
+
 task automatic write_entries(input int port, input gate_list list);
   int count = list.length() < LIST_DEPTH ? list.length() : LIST_DEPTH;
   for (int k = 0; k < count; k++) begin
@@ -531,10 +538,14 @@ task automatic test_list_window();
     // The running bank after reset is bank 0, on a DISABLED port and an enabled one alike
     for (int enabled = 0; enabled < 2; enabled++) begin
       if (enabled) reg_write(port_reg(port, REG_CTRL), CTRL_ENABLE);
+      // Entries are not reset, so these may read unknown and are compared as they are
       for (int entry = 0; entry < LIST_DEPTH; entry++) begin
+        logic [31:0] later;
         reg_read(list_addr(port, 0, entry), earlier[entry]);
-        expect_write(list_addr(port, 0, entry), ~earlier[entry], SLVERR, "running bank entry");
-        expect_reg(list_addr(port, 0, entry), earlier[entry], '1, "running bank entry after a refused write");
+        expect_write(list_addr(port, 0, entry), 32'hA5A5_0000 | 32'(entry), SLVERR, "running bank entry");
+        reg_read(list_addr(port, 0, entry), later);
+        check(later === earlier[entry], $sformatf("running bank entry %0d read 0x%08x after a refused write, 0x%08x before",
+                                                  entry, later, earlier[entry]));
       end
       for (int entry = 0; entry < LIST_DEPTH; entry++) begin
         reg_write(list_addr(port, 1, entry), {8'(entry * 37 + port), 24'(entry * 40_503 + enabled)});
@@ -549,10 +560,11 @@ task automatic test_list_window();
     prepare(port, list, 0, 1'b0);
     commit(port);
     wait_swap(port, SWAP_CYCLES, "first list");
-    for (int entry = 0; entry < list.length(); entry++) begin
-      expect_write(list_addr(port, 1, entry), 32'h0, SLVERR, "bank 1 running");
-      expect_reg(list_addr(port, 1, entry), entry_word(list.masks[entry], int'(list.intervals[entry])),
-                 ENTRY_BITS, "bank 1 running");
+    for (int entry = 0; entry < LIST_DEPTH; entry++) begin
+      logic [31:0] expected = entry < list.length() ? entry_word(list.masks[entry], int'(list.intervals[entry])) :
+          {8'(entry * 37 + port), 24'(entry * 40_503 + 1)};
+      expect_write(list_addr(port, 1, entry), ~expected, SLVERR, "bank 1 running");
+      expect_reg(list_addr(port, 1, entry), expected, ENTRY_BITS, "bank 1 running");
     end
     for (int entry = 0; entry < LIST_DEPTH; entry++) begin
       reg_write(list_addr(port, 0, entry), 32'(entry) << 3);
@@ -596,6 +608,7 @@ task automatic test_locks();
   apply_reset(4);
   foreach (run_bank[p]) run_bank[p] = 0;
   reg_write(port_reg(port, REG_CTRL), CTRL_ENABLE);
+  fill_bank(port, edit_bank(port), 32'h1234_5678);
   prepare(port, list, 3, 1'b1);
   commit(port);
 
@@ -701,6 +714,7 @@ task automatic test_commit_cancel();
   apply_reset(4);
   foreach (run_bank[p]) run_bank[p] = 0;
   reg_write(port_reg(port, REG_CTRL), CTRL_ENABLE);
+  fill_bank(port, edit_bank(port), 32'h0F0F_3C3C);
   prepare(port, list, 1, 1'b1);
   commit(port);
 
@@ -1158,11 +1172,12 @@ task automatic test_status_fields();
         longint'(time_ns) - 20), $sformatf("STATUS.ENTRY %0d at %0d ns", status[13:8], time_ns));
 
   // A jump of 40 samples: SAFE_ANCHOR while it lasts, SAFE_READY, then RUNNING again
+  clear_causes(port);
   jump_length = 40;
   fork
     record_gates(port, 75_000);
     begin
-      @(negedge clk);
+      repeat (20) @(negedge clk);
       jump_requests++;
       start = cycle;
       do begin
@@ -1200,6 +1215,7 @@ task automatic test_first_cycle();
   logic [1:0] write_resp;
   logic [31:0] read_data;
   logic [1:0] read_resp;
+  min_checks = 5;
   apply_reset(4);
   reg_write(port_reg(0, REG_SAFE_MASK), 32'hFF);
   apply_reset(6);
