@@ -88,7 +88,8 @@ module dnd_egress_top_chk #(
   a_irq_known :
   assert property (@(posedge clk) disable iff (in_reset) live |-> !$isunknown(irq));
 
-  // Per port: grants, drops and frames in flight
+  // Per port: grants, drops and frames in flight. With one grant_valid per port, at most one
+  // grant or drop per cycle follows from the port shape and needs no assertion.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic taken;
     logic granted;
