@@ -1,3 +1,6 @@
+// Both blocks list the shared reset synchronizer and RAM wrapper, which Verilator would
+// otherwise refuse as duplicate modules
+-Wno-MODDUP
 -f rtl/dnd.f
 -f rtl/egress/dnd_egress.f
 dv/checkers/dnd_holdover_chk.sv
