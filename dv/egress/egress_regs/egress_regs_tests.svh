@@ -813,6 +813,16 @@ task automatic refuse(input int port, input longint cycle_ns, input longint phas
   expect_reg(port_reg(port, REG_EDIT_CYCLE), 32'(cycle_ns), '1, {why, ", EDIT_CYCLE writable"});
 endtask
 
+// A refused commit with no interrupt checks
+task automatic refuse_quiet(input int port, inout int refused);
+  logic [31:0] status;
+  write_params(port, 1000, 0, 0, 0);
+  commit(port);
+  wait_check_done(port, "N zero", status);
+  refused++;
+  expect_reg(port_reg(port, REG_REFUSED), refused, '1, "N zero");
+endtask
+
 // One commit that the check passes; it is cancelled once pending
 task automatic accept(input int port, input gate_list list, input string why, inout int short_total);
   write_entries(port, list);
@@ -850,6 +860,22 @@ task automatic test_refused();
   refuse(port, 3000, 0, 1, MODE_IDLE, "C of 3 us", refused);
   refuse(port, 999_999_999, 5, 1, MODE_IDLE, "C one below 1 s", refused);
   expect_reg(port_reg(port, REG_SWAPS), 0, '1, "no swap after refusals");
+
+  // irq is registered: high in the cycle after the enabling write's bvalid, low in the
+  // cycle after the clearing write's bvalid. The ring is read a cycle later, because it is
+  // written on the same falling edge.
+  reg_write(port_reg(port, REG_IRQ_ENABLE), 0);
+  refuse_quiet(port, refused);
+  reg_write(port_reg(port, REG_IRQ_ENABLE), 1 << CAUSE_REFUSED);
+  repeat (2) @(negedge clk);
+  check(irq_ring[u_axi.b_cycle%64] == 1'b0 && irq_ring[(u_axi.b_cycle+1)%64] == 1'b1, $sformatf(
+        "irq %0d in the bvalid cycle of IRQ_ENABLE and %0d in the next, 0 and 1 expected",
+        irq_ring[u_axi.b_cycle%64], irq_ring[(u_axi.b_cycle+1)%64]));
+  reg_write(port_reg(port, REG_IRQ_STATUS), 1 << CAUSE_REFUSED);
+  repeat (2) @(negedge clk);
+  check(irq_ring[u_axi.b_cycle%64] == 1'b1 && irq_ring[(u_axi.b_cycle+1)%64] == 1'b0, $sformatf(
+        "irq %0d in the bvalid cycle of the W1C and %0d in the next, 1 and 0 expected",
+        irq_ring[u_axi.b_cycle%64], irq_ring[(u_axi.b_cycle+1)%64]));
 
   // The edges of the range pass
   accept(port, simple_list(1000, 999, LIST_DEPTH, 40), "C of 1 us, P = C - 1, N = LIST_DEPTH",
@@ -1302,6 +1328,8 @@ task automatic test_bus_backpressure();
     expect_reg(port_reg(port, REG_OVERHEAD) + 3 - round % 4, value & 32'hFFFF, '1, "OVERHEAD");
     expect_reg(port_reg(NUM_PORTS - 1, REG_SAFE_MASK), value & 32'hFF, '1, "SAFE_MASK");
     expect_read(REG_ID, ID_VALUE, '1, OKAY, "ID under back-pressure");
+    check(u_axi.r_cycle - u_axi.ar_cycle >= 3, $sformatf("rvalid %0d cycles after the AR handshake",
+                                                         u_axi.r_cycle - u_axi.ar_cycle));
     expect_read('h3FFC, 0, 0, SLVERR, "unmapped under back-pressure");
     expect_write('h3FF8, value, SLVERR, "unmapped under back-pressure");
   end

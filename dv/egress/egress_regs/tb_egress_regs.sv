@@ -184,6 +184,11 @@ module tb_egress_regs #(
     end
   end
 
+  // irq of the last 64 cycles, by cycle number
+  logic irq_ring[64];
+
+  always @(negedge clk) irq_ring[cycle%64] = irq;
+
   `include "egress_regs_tests.svh"
 
 endmodule
