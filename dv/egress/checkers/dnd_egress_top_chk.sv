@@ -65,7 +65,8 @@ module dnd_egress_top_chk #(
 
   assign live = !in_reset;
 
-  // The synchronizer sees no falling edge of rst_n at time zero, so the first edge is left out
+  // A testbench that starts with rst_n low gives the synchronizer no falling edge, so the
+  // first edge is left out
   logic started = 1'b0;
 
   always_ff @(posedge clk) begin
