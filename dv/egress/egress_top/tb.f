@@ -16,6 +16,8 @@ dv/egress/checkers/dnd_egress_selector_bind.sv
 dv/egress/checkers/dnd_egress_selector_chk.sv
 dv/egress/checkers/dnd_egress_time_bind.sv
 dv/egress/checkers/dnd_egress_time_chk.sv
+dv/egress/checkers/dnd_egress_top_chk.sv
+dv/egress/checkers/dnd_egress_top_bind.sv
 +incdir+dv/egress/egress_top
 dv/egress/egress_top/dnd_egress_tb_pkg.sv
 dv/egress/egress_top/dnd_egress_tb_axi.sv
