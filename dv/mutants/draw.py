@@ -58,16 +58,16 @@ UNITS = {
     "rtl/egress/dnd_egress_regs": "egress_regs",
 }
 
-# Suite that must catch a unit's faults: the unit's own testbench where it has one, else
-# the short mutant list of its block's top-level suite
+# Suite and list that must catch a unit's faults: the short mutant list of the unit's own
+# testbench where it has one, else that of its block's top-level suite
 SUITES = {
     "egress_time": "dv/egress/egress_top:mutant_tests.txt",
     "egress_remainder": "dv/egress/egress_top:mutant_tests.txt",
     "egress_commit": "dv/egress/egress_top:mutant_tests.txt",
-    "egress_port": "dv/egress/egress_port",
+    "egress_port": "dv/egress/egress_port:mutant_tests.txt",
     "egress_list_ram": "dv/egress/egress_top:mutant_tests.txt",
-    "egress_selector": "dv/egress/egress_selector",
-    "egress_regs": "dv/egress/egress_regs",
+    "egress_selector": "dv/egress/egress_selector:mutant_tests.txt",
+    "egress_regs": "dv/egress/egress_regs:mutant_tests.txt",
 }
 
 
