@@ -150,7 +150,7 @@ The lock task does not use the build group, so the split is not circular. The co
 task also takes the lock group as assumptions.
 
 The lemmas on the lock state and the build read registers of dnd_regenerator by their
-hierarchical names (lock_state_q, req_q, reached_q, stage_q, lead_q, part0_q, mid_q and
+hierarchical names (lock_state_q, req_q, stage_q, lead_q, part0_q, mid_q and
 prod_hi_q), so a rename there breaks the harness build and fails ``make formal``.
 
 In simulation the property is the assertion launch_time of dv/checkers/

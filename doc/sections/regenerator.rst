@@ -42,9 +42,21 @@ zero when the event arrives it is ignored. The lead (regen_cfg.lead, clamped int
 64, so 3 gives 16 and 100 gives 64), the set of enabled ports, the channel and the
 identity are sampled in the cycle before lock.req rises and kept for the broadcast. In the first cycle g with lock.grant high the regenerator
 takes L = snap_cycle + lead (modulo 2^16) and starts the build. lock.req stays high up to
-and including the cycle in which bus.cycle equals L and falls in the next cycle, so the
-counter takes no frequency word or step that could change the time of cycle L. The
-regenerator then waits until grant is low before it requests the lock again.
+and including the first cycle, from g + 7 on, in which the build is done and bus.cycle has
+reached or passed L, and falls in the next cycle. The bus has reached or passed L when
+L - bus.cycle, modulo 2^16, is zero or has its sign bit set (2^15 or more). With the
+counter's snapshot, taken in the cycle before g, that cycle is the one in which bus.cycle
+equals L, so the counter takes no frequency word or step that could change the time of
+cycle L. The regenerator then waits until grant is low before it requests the lock again.
+
+A late snapshot, whose L the bus reaches by g + 7 (snap_cycle lead - 7 or more cycles
+before the bus cycle of g, which the counter does not give), releases the lock in the
+cycle after the build is done, so lock.req falls in g + 8. With the counter's grant
+within D = 6 cycles of lock.req (see Time counter), lock.req is therefore high for at
+most lead + D + 8 cycles, and the counter holds its frequency words and steps for no
+longer. This holds for a snapshot up to 2^15 + lead - 7 cycles before g; an older one
+would read as an L still ahead and hold the lock until bus.cycle comes round to it, at
+most 2^15 cycles.
 
 A grid event that arrives while a broadcast is in progress is kept and served once the
 lock is free, after any full-seconds message that is due. One event is kept at most.
@@ -141,7 +153,8 @@ An offer is made only if L - bus.cycle (modulo 2^16) is 1 to 63 in the cycle tx_
 would rise. With a snapshot of the grant cycle this always holds, because the lead is at
 least 16. Otherwise (a snapshot more than 8 cycles old) the broadcast is built and
 counted in tx_sent but not offered, and every enabled port counts a refusal in that
-cycle. The lock is then released as soon as the build is done.
+cycle. The lock is then released once the build is done and the bus has reached or passed
+L, by the rule above.
 
 For example, the counter takes its snapshot in the cycle before grant rises, so
 snap_cycle is the bus cycle of g - 1. With lead = 16, L is then the bus cycle of g + 15,

@@ -16,5 +16,6 @@ bind dnd_regenerator dnd_regenerator_chk #(
     .bus_valid (bus.valid),
     .bus_now   (bus.now),
     .bus_cycle (bus.cycle),
-    .launch    (launch_q)
+    .launch    (launch_q),
+    .lead      (lead_q)
 );

@@ -5,7 +5,9 @@ module dnd_regenerator_chk
     /* verilator lint_off VARHIDDEN */
     parameter int NUM_PORTS = dnd_pkg::NUM_PORTS,
     /* verilator lint_on VARHIDDEN */
-    parameter logic [LEAD_W-1:0] LEAD_MAX = LEAD_W'(64)
+    parameter logic [LEAD_W-1:0] LEAD_MAX = LEAD_W'(64),
+    // Time bus latency D of the counter, which also bounds its grant delay
+    parameter int BUS_LATENCY = 6
 ) (
     input logic                                 clk,
     input logic                                 rst,
@@ -20,23 +22,37 @@ module dnd_regenerator_chk
     input logic                                 bus_valid,
     input time_t                                bus_now,
     input logic  [  CYCLE_W-1:0]                bus_cycle,
-    input logic  [  CYCLE_W-1:0]                launch
+    input logic  [  CYCLE_W-1:0]                launch,
+    input logic  [   LEAD_W-1:0]                lead
 );
 
   // Seconds bits in a time message
   localparam int SEC_LOW_W = 4;
 
-  logic granted_q;
-  logic reached_q;
+  // Longest lock: the counter's grant delay, the lead and the build of a late snapshot
+  localparam int HELD_W = LEAD_W + 2;
 
-  // Lock phase as seen at the ports
+  logic               granted_q;
+  logic               reached_q;
+  logic               launch_due;
+  logic [CYCLE_W-1:0] to_launch;
+  logic [ HELD_W-1:0] held_q;
+
+  // The launch cycle is reached or passed when L - bus.cycle, modulo 2^16, is zero or has
+  // its sign bit set
+  assign to_launch  = launch - bus_cycle;
+  assign launch_due = (to_launch == '0) || to_launch[CYCLE_W-1];
+
+  // Lock phase as seen at the ports, and the cycles with req high before this one
   always_ff @(posedge clk) begin
     if (rst || !req) begin
       granted_q <= 1'b0;
       reached_q <= 1'b0;
+      held_q    <= '0;
     end else begin
       if (grant) granted_q <= 1'b1;
-      if (granted_q && bus_cycle == launch) reached_q <= 1'b1;
+      if (granted_q && launch_due) reached_q <= 1'b1;
+      if (held_q != '1) held_q <= held_q + HELD_W'(1);
     end
   end
 
@@ -45,8 +61,13 @@ module dnd_regenerator_chk
 
   lock_until_launch :
   assert property (@(posedge clk) disable iff (rst) req ##1 !req |-> $past(
-      reached_q || (granted_q && bus_cycle == launch)
+      reached_q || (granted_q && launch_due)
   ));
+
+  // The lock never outlives its lead: req is high for at most lead + D + 8 cycles
+  lock_bounded :
+  assert property (@(posedge clk) disable iff (rst)
+      req |-> held_q < HELD_W'(lead) + HELD_W'(BUS_LATENCY) + HELD_W'(8));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     offer_under_lock :

@@ -205,7 +205,6 @@ module regen_harness
   always_comb begin
     if (!rst) begin
       `LOCK_CHECK(u_regenerator.req_q == (lock_phase == PHASE_WAIT || lock_phase == PHASE_HOLD));
-      `LOCK_CHECK(!u_regenerator.reached_q);
       if (lock_phase == PHASE_IDLE) `LOCK_CHECK(!lock.grant);
       if (lock_phase != PHASE_IDLE) begin
         `LOCK_CHECK(u_regenerator.lead_q >= LEAD_MIN && u_regenerator.lead_q <= LEAD_MAX);

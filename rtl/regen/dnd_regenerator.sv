@@ -54,7 +54,7 @@ module dnd_regenerator
   logic                             start;
   logic                             start_seconds;
   logic                             granted;
-  logic                             reached_q;
+  logic                             launch_due;
   logic                             build_idle;
 
   // Broadcast settings, taken when the lock is requested
@@ -122,7 +122,6 @@ module dnd_regenerator
     if (rst) begin
       lock_state_q <= LOCK_IDLE;
       req_q <= 1'b0;
-      reached_q <= 1'b0;
       grid_pending_q <= 1'b0;
       seconds_due_q <= 1'b0;
     end else begin
@@ -134,18 +133,16 @@ module dnd_regenerator
           end
         end
         LOCK_WAIT: begin
-          reached_q <= 1'b0;
           if (lock.grant) begin
             lock_state_q <= LOCK_HOLD;
           end
         end
         LOCK_HOLD: begin
-          // Keep the lock until bus cycle L and until the build no longer reads the snapshot.
-          if ((reached_q || (bus.cycle == launch_q)) && build_idle) begin
+          // Keep the lock until bus cycle L, or a late snapshot's L has passed, and until the
+          // build no longer reads the snapshot.
+          if (launch_due && build_idle) begin
             lock_state_q <= LOCK_RELEASE;
             req_q <= 1'b0;
-          end else if (bus.cycle == launch_q) begin
-            reached_q <= 1'b1;
           end
         end
         LOCK_RELEASE: begin
@@ -267,8 +264,10 @@ module dnd_regenerator
     end
   end
 
-  // Check field and offer
+  // Check field and offer. remaining is L - bus.cycle modulo 2^16, so it is zero at L and
+  // has its sign bit set once L has passed.
   assign remaining = launch_q - bus.cycle;
+  assign launch_due = (remaining == '0) || remaining[CYCLE_W-1];
   assign late = (remaining < CYCLE_W'(2)) || (remaining > CYCLE_W'(LEAD_MAX));
   assign new_second = !last_sec_valid_q || (sec_q != last_sec_q);
 

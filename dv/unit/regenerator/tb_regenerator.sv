@@ -82,6 +82,9 @@ module tb_regenerator;
   int since_freq_change;
   int grant_wait;
   int snap_age_max;
+  int stale_pct;
+  int stale_age_min;
+  int stale_age_max;
   bit granted;
   bit freq_wander;
   bit freq_wide;
@@ -155,16 +158,22 @@ module tb_regenerator;
       since_freq_change++;
       publish();
 
-      // Grant a bus delay after the last change, with a snapshot of a recent cycle
+      // Grant a bus delay after the last change, as the counter does, so within its D cycles
+      // of the request. The snapshot is of a recent cycle, or with stale_pct of a cycle
+      // stale_age_min to stale_age_max cycles back, and never of one before the last change.
       if (granted && !lock.req) begin
         granted = 0;
         lock.grant <= 1'b0;
       end else if (!granted && lock.req) begin
         if (grant_wait > 0) grant_wait--;
-        else if (since_freq_change > BUS_DELAY + snap_age_max) begin
+        else if (since_freq_change > BUS_DELAY) begin
           int age;
+          int age_limit;
           logic [CYCLE_W-1:0] snap;
-          age  = $urandom_range(0, snap_age_max);
+          age_limit = since_freq_change - BUS_DELAY - 1;
+          if (stale_pct > 0 && $urandom_range(0, 99) < stale_pct && age_limit >= stale_age_min)
+            age = $urandom_range(stale_age_min, stale_age_max < age_limit ? stale_age_max : age_limit);
+          else age = $urandom_range(0, snap_age_max < age_limit ? snap_age_max : age_limit);
           snap = cycle16 - CYCLE_W'(age);
           // Carry edges: place the snapshot so that T(L) lands within a unit of a fraction
           // and a nanosecond rollover
@@ -459,17 +468,44 @@ module tb_regenerator;
     end
   end
 
-  // Lock held from the request to the launch cycle, with the frequency unchanged
+  // Lock held from the request until the build is done and the bus has reached or passed
+  // the launch cycle (L - bus.cycle zero or negative modulo 2^16), and released in the next
+  // cycle, with the frequency unchanged
   logic [CYCLE_W-1:0] lock_launch;
+  logic [CYCLE_W-1:0] lock_ahead;
   bit lock_reached;
+  bit lock_due;
+  bit lock_req_last;
+  int passed_count;
   always @(negedge clk) begin
-    if (!rst && scoreboard_on) begin
+    if (rst || !scoreboard_on) begin
+      lock_req_last = 0;
+      lock_reached = 0;
+      lock_due = 0;
+    end else begin
+      // A new request; this block keeps its own copy of req, since req_last is written by
+      // another block at the same edge
+      if (lock.req && !lock_req_last) begin
+        lock_reached = 0;
+        lock_due = 0;
+      end
+      if (lock.req && lock_due) begin
+        check(0, "lock held after the build was done and the launch cycle reached");
+        lock_due = 0;
+      end
       if (lock.req && lock.grant && cycle_count > grant_cycle) begin
         lock_launch = expected_launch;
-        if (bus.cycle == lock_launch) lock_reached = 1;
+        lock_ahead  = lock_launch - bus.cycle;
+        if (lock_ahead == 0 || lock_ahead[CYCLE_W-1]) begin
+          if (!lock_reached && cycle_count < grant_cycle + OFFER_DELAY) passed_count++;
+          lock_reached = 1;
+        end
+        lock_due = lock_reached && cycle_count >= grant_cycle + OFFER_DELAY;
       end
-      if (!lock.req && req_last) check(lock_reached, "lock released only after the launch cycle");
-      if (lock.req && !req_last) lock_reached = 0;
+      if (!lock.req && lock_req_last)
+        check(lock_reached, "lock released only after the launch cycle");
+      if (!lock.req) lock_due = 0;
+      lock_req_last = lock.req;
     end
   end
 
@@ -654,6 +690,39 @@ module tb_regenerator;
     end
   endtask
 
+  // Snapshots older than their lead, through the lock ports: L has passed before the build
+  // is done, or is reached during it or just after it. Each such broadcast is counted in
+  // tx_sent and refused on every enabled port without an offer, and the lock is released
+  // once the build is done and L reached or passed, long before the 65,536 cycles after
+  // which bus.cycle would equal L again. Fresh snapshots come in between.
+  task automatic test_late_snapshot();
+    freq_wander = 0;
+    idle(33_000);
+    for (int round = 0; round < 2; round++) begin
+      int lead = round == 0 ? 16 : 64;
+      configure(lead, round == 0 ? '1 : 8'b0101_1010);
+      link_commit_pct = 60;
+      link_refuse_pct = 20;
+      for (int i = 0; i < 40; i++) begin
+        stale_pct = 70;
+        // Near the launch cycle for a third of the events, far past it for the others
+        if (i % 3 == 0) begin
+          stale_age_min = lead - 9;
+          stale_age_max = lead + 3;
+        end else begin
+          stale_age_min = lead + 4;
+          stale_age_max = 32_000;
+        end
+        grid();
+        idle(250 + $urandom_range(0, 40));
+      end
+      stale_pct = 0;
+      idle(200);
+    end
+    check(passed_count >= 20, $sformatf(
+          "%0d broadcasts with the launch cycle passed during their build", passed_count));
+  endtask
+
   task automatic test_reset_midrun();
     configure(32, '1);
     link_commit_pct = 40;
@@ -694,6 +763,11 @@ module tb_regenerator;
       refuse_pulses[p] = 0;
     end
     freq_wander = 1;
+    stale_pct = 0;
+    stale_age_min = 0;
+    stale_age_max = 0;
+    passed_count = 0;
+    lock_due = 0;
     jump_request = 0;
     jump_seconds = 0;
     edge_mode = $test$plusargs("edge");
@@ -722,6 +796,7 @@ module tb_regenerator;
       "busy_grid": test_busy_grid();
       "reset_midrun": test_reset_midrun();
       "late_answer": test_late_answer();
+      "late_snapshot": test_late_snapshot();
       default: $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     idle(100);
