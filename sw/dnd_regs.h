@@ -173,6 +173,11 @@
 #define DND_HOLD_WINDOW_LOG2_MASK    0x1Fu
 #define DND_UPD_FRAC_MASK            0xFFFFu
 #define DND_UPD_INT_MASK             0x3FFFFFFFu
+/* UPD_INT holds 0 (no update tick) or DND_UPD_INT_MIN to DND_UPD_INT_MAX cycles (65,536 to
+   1 updates per second); a write that would leave any other value gets SLVERR and changes
+   nothing, the staged UPD_FRAC included */
+#define DND_UPD_INT_MIN              9155u
+#define DND_UPD_INT_MAX              600000000u
 #define DND_PPS_WIDTH_MASK           0xFFFFFFu
 #define DND_TICK_PERIOD_MASK         0x3FFFFFFFu
 #define DND_REGEN_RATE_MASK          0x1Fu

@@ -30,7 +30,10 @@ Responses are OKAY except in these cases, which get SLVERR and change nothing:
 * a read or write of an address with no register in the tables below;
 * a write to a read-only register (ID, BUILD, STATUS, the time, frequency and PBO
   snapshots, PORT_STATUS);
-* a write to any STEP word while STATUS.STEP_BUSY is set.
+* a write to any STEP word while STATUS.STEP_BUSY is set;
+* a write to UPD_INT that would leave a value other than 0 or 9,155 to 600,000,000 in
+  bits 29:0, taken after the strobed bytes are merged with the value in force (see
+  Update interval below); the staged UPD_FRAC is not committed either.
 
 Write strobes select bytes. A write updates only the bytes whose wstrb bit is set and
 keeps the other bytes, and this holds for command, clear-by-one and staging registers
@@ -169,6 +172,7 @@ address    name              access  reset         contents
 0x0B4      SEL_TIMERS        RW      0x0040_0020   [15:0] hold-off, [31:16] wait-to-restore
 0x0B8      UPD_FRAC          ST      0x0000_8C00   [15:0] update interval fraction, 2^-16
 0x0BC      UPD_INT           RW      18310         [29:0] update interval, cycles, commits
+                                                   (0 or 9,155 to 600,000,000)
 0x0C0      PPS_WIDTH         RW      600000        [23:0] 1PPS width, cycles
 0x0C4      TICK_PERIOD       RW      1000000       [29:0] tick period, ns
 0x0C8      REGEN_RATE        RW      0             [4:0] regeneration rate, log2 per second
@@ -281,11 +285,17 @@ update interval resets to 18,310 + 0x8C00·2^-16 = 18,310.546875 cycles, which i
 32,768 updates per second at 600 MHz. The gains reset to zero, so software must
 program them from the gain rule in the Loop filter section before enabling the servo.
 
-Software must keep the update interval within the specified rates of 1 to 65,536 updates
-per second, that is from 9,155 to 600,000,000 cycles at 600 MHz. UPD_INT takes any value
-and the tick generator follows it, but the units behind it are not designed for a shorter
-interval. The holdover memory needs ticks at least 1,024 cycles apart, and the merge
-queue is sized to drain within half the shortest interval.
+Update interval. The register block keeps the update interval within the specified
+rates of 1 to 65,536 updates per second: UPD_INT holds 0, which stops the update tick, or
+9,155 to 600,000,000 whole cycles at 600 MHz. A write that would leave any other value
+in bits 29:0 gets SLVERR and changes nothing, so UPD_INT always reads back the interval
+in force and the UPD_FRAC staging register keeps its value for the next write. The value
+is taken after the strobed bytes are merged with the value in force and bits 31:30 are
+dropped. For example, with 9,155 (0x23C3) in force, a write of 1,024 or of
+0xFFFF_FFFF gets SLVERR, a write of 0x0000_00FF with wstrb = 0001 gives 9,215, a write of
+0 with wstrb = 0001 (8,960) gets SLVERR, and a write of 0xC000_4786 gives 18,310. The
+holdover memory needs ticks at least 1,024 cycles apart, and the merge queue is sized to
+drain within half the shortest interval.
 The holdover drift cap is in the units of the Holdover section, and its reset value
 leaves the slope uncapped. The BUILD value follows the DRIFT_EN, REGEN_EN and NUM_PORTS
 parameters, for example 0x0000_0203 for the default options with two ports.

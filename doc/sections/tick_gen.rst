@@ -81,7 +81,8 @@ Configuration
      - r, 2^r grid events per second, values above 16 act as 16
    * - upd_interval
      - 30
-     - whole cycles of the update interval, 0 disables the update-interval tick
+     - whole cycles of the update interval, 0 disables the update-interval tick; the
+       register block gives 0 or 9,155 to 600,000,000
    * - upd_interval_frac
      - 16
      - fraction of a cycle added to the update interval, in units of 2^-16

@@ -22,5 +22,6 @@ bind dnd_regs dnd_regs_chk #(
     .s_axi_rready (s_axi_rready),
     .s_axi_rdata  (s_axi_rdata),
     .s_axi_rresp  (s_axi_rresp),
-    .irq          (irq)
+    .irq          (irq),
+    .upd_interval (csr.tick_cfg.upd_interval)
 );

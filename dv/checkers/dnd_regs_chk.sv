@@ -22,7 +22,8 @@ module dnd_regs_chk #(
     input logic                  s_axi_rready,
     input logic [          31:0] s_axi_rdata,
     input logic [           1:0] s_axi_rresp,
-    input logic                  irq
+    input logic                  irq,
+    input logic [          29:0] upd_interval
 );
 
   logic aw_done;
@@ -156,6 +157,11 @@ module dnd_regs_chk #(
   assert property (@(posedge clk) disable iff (rst)
       (s_axi_bvalid |-> s_axi_bresp inside {2'b00, 2'b10}) and
       (s_axi_rvalid |-> s_axi_rresp inside {2'b00, 2'b10}));
+
+  // The update interval in force is 0 or 9,155 to 600,000,000 cycles, whatever is written
+  a_upd_interval_range :
+  assert property (@(posedge clk) disable iff (rst)
+      upd_interval == '0 || (upd_interval >= 30'd9_155 && upd_interval <= 30'd600_000_000));
 
   // Cover points
   c_write_with_read :

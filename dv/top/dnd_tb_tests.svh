@@ -1892,6 +1892,7 @@ initial begin
     "value_flood": test_value_flood();
     "value_loop": test_value_loop();
     "value_hold": test_value_hold();
+    "upd_range": test_upd_range();
     default: begin
       $display("TEST FAILED");
       $fatal(1, "unknown test %s", name);

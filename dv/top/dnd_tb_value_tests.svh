@@ -433,6 +433,111 @@ task automatic test_value_silent();
   finish_test();
 endtask
 
+// Update interval range
+
+// Cycles between the next count + 1 update ticks, or 0 for a gap over limit cycles
+task automatic upd_tick_gaps(input int count, input longint limit, output longint gaps[$]);
+  longint last = -1;
+  longint start = cycle;
+  gaps.delete();
+  while (gaps.size() < count) begin
+    @(posedge clk);
+    if (dut.ticks.upd_tick) begin
+      if (last >= 0) gaps.push_back(cycle - last);
+      last = cycle;
+      start = cycle;
+    end else if (cycle - start > limit) begin
+      gaps.push_back(0);
+      start = cycle;
+    end
+  end
+endtask
+
+task automatic expect_upd_gaps(input longint interval, input string why);
+  longint gaps[$];
+  upd_tick_gaps(3, interval + 100, gaps);
+  foreach (gaps[i]) begin
+    check(gaps[i] == interval, $sformatf(
+          "upd_range: %s: update ticks %0d cycles apart, expected %0d", why, gaps[i], interval));
+  end
+endtask
+
+// A refused UPD_INT write: SLVERR, and UPD_INT, the committed UPD_FRAC and the tick stay
+task automatic upd_refused(input logic [31:0] data, input logic [3:0] strobes,
+                           input logic [31:0] in_force, input string why);
+  reg_write(REG_UPD_FRAC, 32'h0000_4000);
+  expect_write(REG_UPD_INT, data, RESP_SLVERR, {"upd_range: ", why}, strobes);
+  expect_read(REG_UPD_INT, in_force, RESP_OKAY, {"upd_range: ", why});
+  expect_read(REG_UPD_FRAC, 0, RESP_OKAY, {"upd_range: UPD_FRAC not committed by ", why});
+endtask
+
+task automatic upd_taken(input logic [31:0] data, input logic [3:0] strobes,
+                         input logic [31:0] in_force, input string why);
+  reg_write(REG_UPD_FRAC, 0);
+  expect_write(REG_UPD_INT, data, RESP_OKAY, {"upd_range: ", why}, strobes);
+  expect_read(REG_UPD_INT, in_force, RESP_OKAY, {"upd_range: ", why});
+endtask
+
+// UPD_INT outside 0 and 9,155 to 600,000,000 cycles, written as whole words, through byte
+// strobes and with bits 31:30 set: SLVERR, nothing changes, and the update tick keeps the
+// interval in force
+task automatic test_upd_range();
+  localparam int REFUSED_COUNT = 9;
+  localparam logic [31:0] REFUSED[REFUSED_COUNT] = '{
+      32'd1,
+      32'd2,
+      32'd1_023,
+      32'd1_024,
+      32'd9_154,
+      32'd600_000_001,
+      32'h3FFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h4000_0001
+  };
+  cycle_limit = 2_000_000;
+  apply_reset(8);
+  check_release();
+  expect_reg(REG_UPD_INT, 18_310, '1, "upd_range: after reset");
+
+  // The lowest interval in force, with no fraction
+  upd_taken(32'd9_155, 4'hF, 32'd9_155, "9,155");
+  expect_read(REG_UPD_FRAC, 0, RESP_OKAY, "upd_range: UPD_FRAC committed by 9,155");
+  // The tick generator reads the interval at each pulse, so the first gap may be the old one
+  wait_ticks(2);
+  expect_upd_gaps(9_155, "UPD_INT 9,155");
+
+  // Whole words out of range, and bits 31:30 ignored before the range is taken
+  foreach (REFUSED[i]) begin
+    upd_refused(REFUSED[i], 4'hF, 32'd9_155, $sformatf("0x%08x", REFUSED[i]));
+  end
+  expect_upd_gaps(9_155, "after the refused writes");
+
+  // Byte strobes merge with the value in force (9,155 = 0x23C3) before the range is taken
+  upd_refused(32'h0000_0000, 4'b0010, 32'd9_155, "byte 1 of 0 (195)");
+  upd_refused(32'h0000_0000, 4'b0001, 32'd9_155, "byte 0 of 0 (8,960)");
+  upd_taken(32'h0000_00FF, 4'b0001, 32'h0000_23FF, "byte 0 of 0xFF (9,215)");
+  upd_taken(32'h00FF_0000, 4'b0100, 32'h00FF_23FF, "byte 2 of 0xFF (16,720,895)");
+  upd_refused(32'h3F00_0000, 4'b1000, 32'h00FF_23FF, "byte 3 of 0x3F (1,073,685,503)");
+  upd_refused(32'h2300_0000, 4'b1000, 32'h00FF_23FF, "byte 3 of 0x23 (603,923,455)");
+  upd_taken(32'h2000_0000, 4'b1000, 32'h20FF_23FF, "byte 3 of 0x20 (553,591,807)");
+  upd_taken(32'hC000_0000 | 32'd18_310, 4'hF, 32'd18_310, "18,310 with bits 31:30 set");
+  expect_write(REG_UPD_INT, 32'd1, RESP_OKAY, "upd_range: no strobe", 4'b0000);
+  expect_read(REG_UPD_INT, 32'd18_310, RESP_OKAY, "upd_range: no strobe");
+
+  // The upper end, then 0, which stops the tick, and a refused write while it is stopped
+  upd_taken(32'd600_000_000, 4'hF, 32'd600_000_000, "600,000,000");
+  upd_taken(32'd0, 4'hF, 32'd0, "0");
+  upd_refused(32'd5, 4'hF, 32'd0, "5 while the tick is stopped");
+  begin
+    longint gaps[$];
+    upd_tick_gaps(1, 20_000, gaps);
+    check(gaps[0] == 0, "upd_range: update tick while UPD_INT is 0");
+  end
+  upd_taken(32'd9_156, 4'hF, 32'd9_156, "9,156 after 0");
+  expect_upd_gaps(9_156, "UPD_INT 9,156");
+  finish_test();
+endtask
+
 // Floods
 
 // Reads that start this many cycles after an update tick fall where no port of the flood

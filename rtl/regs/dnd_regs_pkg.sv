@@ -50,6 +50,11 @@ package dnd_regs_pkg;
   localparam int UPD_FRAC_W = 16;
   localparam logic [UPD_FRAC_W-1:0] UPD_FRAC_RESET = 16'h8C00;
 
+  // Update interval in force: 0 (no update tick) or 9,155 to 600,000,000 whole cycles,
+  // 65,536 to 1 updates per second; a write of any other value gets SLVERR
+  localparam data_t UPD_INT_MIN = 32'd9_155;
+  localparam data_t UPD_INT_MAX = 32'd600_000_000;
+
   // Plain read-write words
   typedef struct packed {
     addr_t addr;

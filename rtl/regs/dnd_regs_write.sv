@@ -115,20 +115,23 @@ module dnd_regs_write
   logic  [OFFSETS-1:0] offset_q;
   logic                writable_q;
   logic                step_word_q;
+  logic                upd_int_word_q;
 
   assign capture_word = wr_capture_word[MAP_W-1:2];
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      block_q     <= '0;
-      offset_q    <= '0;
-      writable_q  <= 1'b0;
-      step_word_q <= 1'b0;
+      block_q        <= '0;
+      offset_q       <= '0;
+      writable_q     <= 1'b0;
+      step_word_q    <= 1'b0;
+      upd_int_word_q <= 1'b0;
     end else if (wr_capture) begin
-      block_q     <= BLOCKS'(1) << capture_word[WORD_W-1:OFFSET_W];
-      offset_q    <= OFFSETS'(1) << capture_word[OFFSET_W-1:0];
-      writable_q  <= capture_in_map && is_writable(capture_word);
+      block_q <= BLOCKS'(1) << capture_word[WORD_W-1:OFFSET_W];
+      offset_q <= OFFSETS'(1) << capture_word[OFFSET_W-1:0];
+      writable_q <= capture_in_map && is_writable(capture_word);
       step_word_q <= is_step_word(capture_word);
+      upd_int_word_q <= capture_in_map && capture_word == word(global_spec(RW_UPD_INT).addr);
     end
   end
 
@@ -142,9 +145,19 @@ module dnd_regs_write
   command_word_t              command;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // An UPD_INT write whose merged value is out of range is refused. It needs no term in
+  // wr_take, which fans out to every word: only the UPD_INT word and the UPD_FRAC commit,
+  // the two that its address selects, also wait for upd_int_ok.
+  data_t                      upd_int_new;
+  logic                       upd_int_ok;
+
+  assign upd_int_new = merge(global_words[RW_UPD_INT], wr_data, wr_mask) & global_mask(RW_UPD_INT);
+  assign upd_int_ok = (upd_int_new == '0) ||
+      ((upd_int_new >= UPD_INT_MIN) && (upd_int_new <= UPD_INT_MAX));
+
   assign wr_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
-  assign wr_error = !writable_q || (step_word_q && step_busy);
-  assign wr_take = wr_apply && !wr_error && |wr_strb;
+  assign wr_error = !writable_q || (step_word_q && step_busy) || (upd_int_word_q && !upd_int_ok);
+  assign wr_take = wr_apply && writable_q && !(step_word_q && step_busy) && |wr_strb;
   assign take_block = wr_take ? block_q : '0;
 
   assign wr_commands = selects(ADDR_COMMAND, take_block, offset_q) ? wr_data & wr_mask : '0;
@@ -166,7 +179,10 @@ module dnd_regs_write
     end else begin
       for (int index = 0; index < GLOBAL_RW; index++) begin
         if (selects(global_spec(index).addr, take_block, offset_q)) begin
-          global_words[index] <= merge(global_words[index], wr_data, wr_mask) & global_mask(index);
+          if (index != RW_UPD_INT || upd_int_ok) begin
+            global_words[index] <= merge(global_words[index], wr_data, wr_mask) &
+                global_mask(index);
+          end
         end
       end
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -200,7 +216,7 @@ module dnd_regs_write
       if (selects(ADDR_UPD_FRAC, take_block, offset_q)) begin
         upd_frac_stage_q <= UPD_FRAC_W'(merge(DATA_W'(upd_frac_stage_q), wr_data, wr_mask));
       end
-      if (selects(global_spec(RW_UPD_INT).addr, take_block, offset_q)) begin
+      if (selects(global_spec(RW_UPD_INT).addr, take_block, offset_q) && upd_int_ok) begin
         upd_frac <= upd_frac_stage_q;
       end
     end

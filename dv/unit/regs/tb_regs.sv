@@ -554,11 +554,18 @@ module tb_regs #(
     model_step_done_pending = 1'b0;
   endfunction
 
-  function automatic logic [1:0] model_resp_write(int addr, logic step_busy);
+  // An UPD_INT write answers SLVERR unless the value it would leave is 0 or 9,155 to
+  // 600,000,000
+  function automatic logic [1:0] model_resp_write(int addr, logic step_busy,
+                                                  logic [31:0] data = '0, logic [3:0] strb = '0);
     reg_info_t info = reg_info(addr & 'hFFC);
     if (info.kind inside {K_NONE, K_CONST, K_STATUS, K_PORT_STATUS, K_SNAP_LO, K_SNAP})
       return SLVERR;
     if (info.kind == K_STEP && step_busy) return SLVERR;
+    if ((addr & 'hFFC) == A_UPD_INT) begin
+      logic [31:0] value = strobe_merge(model[A_UPD_INT], data, strb) & info.mask;
+      if (value != 0 && (value < 32'd9_155 || value > 32'd600_000_000)) return SLVERR;
+    end
     return OKAY;
   endfunction
 
@@ -817,7 +824,7 @@ module tb_regs #(
         strb = $urandom_range(1, 0) == 1 ? 4'hF : 4'($urandom_range(15, 0));
         // Keep away from counter clears and commands of all counters, the step and PBO pulses
         // are allowed and checked by their own tests
-        resp_expected = model_resp_write(addr, 1'b0);
+        resp_expected = model_resp_write(addr, 1'b0, data, strb);
         axi_write(addr, data, strb, resp, stamp);
         check(resp == resp_expected, $sformatf(
               "write 0x%03x strb %x answered %0d, expected %0d", addr, strb, resp, resp_expected));
