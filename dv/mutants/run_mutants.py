@@ -192,17 +192,21 @@ def run_mutant(row, args, waived, proved):
         return row["id"], "LINE GONE", error
     verdict, output = simulate(row, copy, args)
 
-    # A waiver, and a listed survivor in proved.txt, hold only while the proof passes
-    if row["id"] in waived or row["id"] in proved:
-        source = "waived.txt" if row["id"] in waived else "proved.txt"
+    # A waiver holds while the row survives; its reason stands in place of a proof, so no
+    # proof of it is run or counted
+    if row["id"] in waived:
+        if verdict == "SURVIVED":
+            return row["id"], f"SURVIVED, waived: {waived[row['id']]}", ""
+        return row["id"], f"{verdict}, but listed in waived.txt (remove it)", output
+
+    # A row of proved.txt holds only while its proof passes
+    if row["id"] in proved:
         proof, log = prove(row, copy, args)
         if verdict == "SURVIVED" and proof == "PROVED":
-            if row["id"] in waived:
-                return row["id"], f"SURVIVED, proved equivalent and waived: {waived[row['id']]}", ""
             return row["id"], "SURVIVED, proved equivalent", ""
         if verdict == "SURVIVED":
             return row["id"], f"SURVIVED, proof {proof}", log
-        return row["id"], f"{verdict}, but listed in {source} (remove it)", output
+        return row["id"], f"{verdict}, but listed in proved.txt (remove it)", output
     return row["id"], verdict, output
 
 
@@ -259,27 +263,37 @@ def main():
         print(f"waived.txt lists {len(waived)} mutants, at most two may be waived")
         return 1
     for mutant in waived:
-        if mutant in known:
-            print(f"{mutant} is both waived and listed as a known issue")
+        if mutant in known or mutant in proved:
+            print(f"{mutant} of waived.txt must be neither proved nor listed as a known issue")
             return 1
     for mutant in proved:
-        if mutant not in known or mutant in waived:
-            print(f"{mutant} of proved.txt must be listed as a known issue and not waived")
+        if mutant in known:
+            print(f"{mutant} of proved.txt must not be listed as a known issue")
             return 1
 
+    counts = {"killed": 0, "proved": 0, "waived": 0, "known": 0}
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for mutant, verdict, output in pool.map(lambda r: run_mutant(r, args, waived, proved), rows):
-            if verdict in ("SURVIVED", "SURVIVED, proved equivalent") and mutant in known:
+            if verdict == "KILLED":
+                counts["killed"] += 1
+            elif verdict == "SURVIVED, proved equivalent":
+                counts["proved"] += 1
+            elif verdict.startswith("SURVIVED, waived:"):
+                counts["waived"] += 1
+            elif verdict == "SURVIVED" and mutant in known:
                 verdict = f"{verdict}, listed as a known issue: {known[mutant]}"
-            elif verdict != "KILLED" and not verdict.startswith("SURVIVED, proved equivalent"):
+                counts["known"] += 1
+            else:
                 bad += 1
             print(f"{mutant} {verdict}", flush=True)
             if output and verdict != "KILLED" and not verdict.startswith("SURVIVED"):
                 print(output[-2000:])
             elif verdict.startswith("SURVIVED, proof"):
                 print(output[-2000:])
-    print(f"mutants: {len(rows)} run, {len(rows) - bad} killed, waived or listed as known")
+    print(f"mutants: {len(rows)} run, {counts['killed']} killed, {counts['proved']} proved "
+          f"equivalent, {counts['waived']} waived, {counts['known']} listed as known issues, "
+          f"{bad} failed")
     print(f"{len(rows) - bad} passed, {bad} failed")
     return 1 if bad else 0
 
