@@ -42,16 +42,22 @@ SLANG_LINT_EGRESS := slang --top dnd_egress_top --error-limit=20
 # are off here. make lint still checks the RTL. Generated functions are split at 1,000
 # statements, because gcc took 161 s at -Os on the unsplit clocked logic of the top level,
 # one function of about 10,000 lines.
-VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j 2 \
+VERILATOR_BIN := verilator --binary --timing --assert --x-initial unique -j 2 \
   --output-split 5000 --output-split-cfuncs 1000 \
-  -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY --coverage-line --coverage-user
+  -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY
+VERILATOR_SIM := $(VERILATOR_BIN) --coverage-line --coverage-user
 COVERAGE_SUITES ?= $(UNIT_SUITES)
 
 # The generated file that holds a testbench's test program is compiled without optimisation.
 # For the top level it is 10 MB of C++ and the longest compile of make coverage.
 VERILATOR_LARGE_OPT ?= -O0
 
-.PHONY: all lint format-check test elab coverage model mutants mutants-table model-selftest synth formal clean
+# The top-level list under Verilator without coverage (outside CI), less its three longest
+# runs, which Verilator would take hours to most of a day on (doc/known_issues.txt)
+VERILATOR_SKIP ?= holdover accept_clean accept_stress
+VERILATOR_TIMEOUT ?= 28800
+
+.PHONY: all lint format-check test test-verilator elab coverage model mutants mutants-table model-selftest synth formal clean
 
 all: lint test elab
 
@@ -84,6 +90,11 @@ test: model-selftest
 	$(PYTHON) dv/scripts/run_tests.py $(SUITES) --sim="$(SIM_CMD)" \
 	  --random-init="$(SIM_RANDOM_INIT)" --param="$(SIM_PARAM)" \
 	  --build $(BUILD)/test --jobs $(JOBS)
+
+test-verilator:
+	$(PYTHON) dv/scripts/run_tests.py $(TOP_SUITES) --verilator="$(VERILATOR_BIN)" \
+	  --large-opt=$(VERILATOR_LARGE_OPT) --skip $(VERILATOR_SKIP) \
+	  --build $(BUILD)/test-verilator --jobs $(JOBS) --timeout $(VERILATOR_TIMEOUT)
 
 model-selftest:
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider .

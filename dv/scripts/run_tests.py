@@ -241,6 +241,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--known", default="doc/known_issues.txt")
     parser.add_argument("--list", default="tests.txt", help="test list of each suite")
+    parser.add_argument("--skip", nargs="+", default=[], metavar="TEST",
+                        help="leave out every run of these test names")
     args = parser.parse_args()
     if (args.sim is None) == (args.verilator is None):
         parser.error("give exactly one of --sim and --verilator")
@@ -248,7 +250,8 @@ def main():
         parser.error("--sim needs --random-init and --param")
 
     templates = {"random_init": args.random_init, "param": args.param}
-    runs = collect(args.suites, templates, args.list)
+    runs = [run for run in collect(args.suites, templates, args.list)
+            if run["name"] not in args.skip]
     if not runs:
         raise SystemExit("no test runs found")
     known = read_known(ROOT / args.known)
