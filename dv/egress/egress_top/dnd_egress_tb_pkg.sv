@@ -173,9 +173,15 @@ package dnd_egress_tb_pkg;
       return longint'(longest[v]) << shift;
     endfunction
 
-    // A head of this VC is dropped when its duration is above this run
+    // A head is due for a drop when its duration and the drop margin (fit margin, window
+    // lag and one run unit) exceed the longest run of its VC
     function bit drops(int v);
       return longest[v] != 0 && longest[v] != 255;
+    endfunction
+
+    function bit due(int v, longint duration);
+      longint margin = FIT_MARGIN_NS + DROP_LAG_NS + (longint'(1) << shift);
+      return drops(v) && duration + (margin << 8) > (longest_ns(v) << 8);
     endfunction
 
     function longint offset(longint ns);
@@ -1003,18 +1009,20 @@ package dnd_egress_tb_pkg;
         if (b != null && b.jump) jumped = 1;
       end
 
+      // Drops follow the list that gate_mask shows, and none comes in the cycles after a
+      // swap or resumption until gate_mask shows the new list
       if (r.grant_drop[p]) begin
-        bit legal = 0;
-        for (int k = 0; k <= GATE_L; k++) begin
-          port_mode_e m = h.mode_at[(t-k)%RING];
-          gate_list list = h.list_at[(t-k)%RING];
-          if (list == null) continue;
-          if (m != MODE_RUNNING && m != MODE_SAFE_ANCHOR && m != MODE_SAFE_READY) continue;
-          if (list.drops(v) && longest > (list.longest_ns(v) << 8)) legal = 1;
-        end
+        port_mode_e m = h.mode_at[(t-GATE_L)%RING];
+        gate_list list = h.list_at[(t-GATE_L)%RING];
+        bit legal = list != null && list.due(v, longest) &&
+            (m == MODE_RUNNING || m == MODE_SAFE_ANCHOR || m == MODE_SAFE_READY);
+        bit started = (h.swapped_at >= t - GATE_L + 1 && h.swapped_at < t) ||
+            (h.resumed_at >= t - GATE_L + 1 && h.resumed_at < t);
         if (!legal && h.death == "")
-          h.death = $sformatf("drop of VC %0d (%0d bytes, %0d/256 ns) that its longest run keeps (%s)",
-                              v, len, longest, mode_name(h.mode));
+          h.death = $sformatf("drop of VC %0d (%0d bytes, %0d/256 ns) that the list gate_mask shows keeps (%s)",
+                              v, len, longest, mode_name(m));
+        else if (started && h.death == "")
+          h.death = $sformatf("drop of VC %0d within four cycles of a list start", v);
         return;
       end
 
@@ -1172,9 +1180,8 @@ package dnd_egress_tb_pkg;
           longint need;
           bit dropping = 0;
           if (!r.head_valid[p][v]) continue;
-          if (h.running != null && h.running.drops(v) &&
-              (h.mode == MODE_RUNNING || h.mode == MODE_SAFE_ANCHOR || h.mode == MODE_SAFE_READY) &&
-              d > (h.running.longest_ns(v) << 8))
+          if (h.running != null && h.running.due(v, d) &&
+              (h.mode == MODE_RUNNING || h.mode == MODE_SAFE_ANCHOR || h.mode == MODE_SAFE_READY))
             dropping = 1;
           if (dropping) begin
             r.maybe[p][v] = 1'b1;
