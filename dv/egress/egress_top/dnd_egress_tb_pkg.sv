@@ -276,6 +276,7 @@ package dnd_egress_tb_pkg;
     bit [MAX_VCS-1:0] sure[MAX_PORTS];
     bit [MAX_VCS-1:0] maybe[MAX_PORTS];
     bit [MAX_VCS-1:0] must_drop[MAX_PORTS];
+    int last_served[MAX_PORTS];
   endclass
 
   // One reading of a port's state. The model keeps every reading that the outputs seen
@@ -670,6 +671,7 @@ package dnd_egress_tb_pkg;
     longint grants[MAX_PORTS][MAX_VCS];
     bit [NUM_CAUSES-1:0] causes[MAX_PORTS];
     flight flights[MAX_PORTS][$];
+    int last_served[MAX_PORTS];
 
     port_state hyps[MAX_PORTS][$];
 
@@ -747,6 +749,7 @@ package dnd_egress_tb_pkg;
         causes[p] = '0;
         for (int v = 0; v < MAX_VCS; v++) grants[p][v] = 0;
         flights[p].delete();
+        last_served[p] = num_vcs - 1;
         hyps[p].delete();
         hyps[p].push_back(h);
         quiet_from[p] = -1;
@@ -958,6 +961,8 @@ package dnd_egress_tb_pkg;
       hyps[p] = unique_states;
       if (hyps[p].size() == 1 && hyps[p][0].swapped_at == t) swaps_seen++;
 
+      r.last_served[p] = last_served[p];
+      if (r.grant_valid[p]) last_served[p] = r.grant_vc[p];
       port_checks(p, r);
       track_flights(p, r);
       selection_checks(p, r);
@@ -1080,9 +1085,8 @@ package dnd_egress_tb_pkg;
       for (int k = 0; k <= 10; k++) begin
         cycle_record b = back(k);
         if (b == null) break;
-        $display({"debug: t-%0d ns %0d gate %02x heads %02x ready %0d grant %0d/%0d sure %02x ",
-                  "maybe %02x | VC %0d len %0d age %0d window %0d..%0d | VC %0d len %0d age %0d ",
-                  "window %0d..%0d"}, k, b.ns, b.gate[p], b.head_valid[p], b.link_ready[p],
+        $display("debug: t-%0d ns %0d gate %02x heads %02x ready %0d grant %0d/%0d sure %02x maybe %02x | VC %0d len %0d age %0d window %0d..%0d | VC %0d len %0d age %0d window %0d..%0d",
+                 k, b.ns, b.gate[p], b.head_valid[p], b.link_ready[p],
                  b.grant_valid[p], b.grant_vc[p], b.sure[p], b.maybe[p], v, b.head_len[p][v],
                  b.head_age[p][v], h.window_lo[(t-k)%RING][v], h.window_hi[(t-k)%RING][v], w,
                  b.head_len[p][w], b.head_age[p][w], h.window_lo[(t-k)%RING][w],
@@ -1158,6 +1162,11 @@ package dnd_egress_tb_pkg;
       end
       if (h.mode == MODE_FIRST && h.commit != 2) return 0;
       return 1;
+    endfunction
+
+    function bit ahead_in_turn(int p, int u, int v, cycle_record r);
+      int last = r.last_served[p];
+      return (u - last - 1 + num_vcs) % num_vcs < (v - last - 1 + num_vcs) % num_vcs;
     endfunction
 
     function void selection_checks(int p, cycle_record r);
@@ -1266,9 +1275,13 @@ package dnd_egress_tb_pkg;
           bit top = 1;
           bit served = 0;
           if (!waiting_grant && !waiting_drop) continue;
+          // Equal priorities take turns after the last VC granted or dropped
           for (int u = 0; u < num_vcs; u++) begin
-            if (u == v) continue;
-            if ((r2.maybe[p][u] | r1.maybe[p][u] | r.maybe[p][u]) && prio(p, u) > prio(p, v)) top = 0;
+            if (u == v || !(r2.maybe[p][u] | r1.maybe[p][u] | r.maybe[p][u])) continue;
+            if (prio(p, u) > prio(p, v)) top = 0;
+            if (prio(p, u) == prio(p, v) && (ahead_in_turn(p, u, v, r2) || ahead_in_turn(p, u, v, r1) ||
+                                             ahead_in_turn(p, u, v, r)))
+              top = 0;
           end
           if (!top) continue;
           if (r2.grant_valid[p] && prio(p, r2.grant_vc[p]) >= prio(p, v)) served = 1;
@@ -1279,9 +1292,15 @@ package dnd_egress_tb_pkg;
           if (!served && waiting_grant && !waiting_drop && !(r1.link_ready[p] && r.link_ready[p]))
             continue;
           work_checks++;
-          if (!served)
+          if (!served) begin
             error($sformatf("cycle %0d: port %0d VC %0d %s and top-ranked since cycle %0d, nothing served",
                             t, p, v, waiting_grant ? "eligible with link_ready" : "due for a drop", t - 2));
+            if (waiting_drop && h.running != null)
+              $display("model:   head %0d bytes, %0d/256 ns, longest run %0d units of %0d ns",
+                       r.head_len[p][v], duration(p, r.head_len[p][v], r.link_rate[p]),
+                       h.running.longest[v], 1 << h.running.shift);
+            if ($test$plusargs("debug")) dump(p, h, v, v);
+          end
         end
       end
     endfunction
