@@ -1014,20 +1014,21 @@ package dnd_egress_tb_pkg;
         if (b != null && b.jump) jumped = 1;
       end
 
-      // Drops follow the list that gate_mask shows, and none comes in the cycles after a
-      // swap or resumption until gate_mask shows the new list
+      // Drops follow the list that gate_mask shows, and none comes in the four cycles
+      // after gate_mask starts to show a new list
       if (r.grant_drop[p]) begin
         port_mode_e m = h.mode_at[(t-GATE_L)%RING];
         gate_list list = h.list_at[(t-GATE_L)%RING];
         bit legal = list != null && list.due(v, longest) &&
             (m == MODE_RUNNING || m == MODE_SAFE_ANCHOR || m == MODE_SAFE_READY);
-        bit started = (h.swapped_at >= t - GATE_L + 1 && h.swapped_at < t) ||
-            (h.resumed_at >= t - GATE_L + 1 && h.resumed_at < t);
+        bit started = (h.swapped_at >= t - 2 * GATE_L + 1 && h.swapped_at <= t - GATE_L) ||
+            (h.resumed_at >= t - 2 * GATE_L + 1 && h.resumed_at <= t - GATE_L);
         if (!legal && h.death == "")
           h.death = $sformatf("drop of VC %0d (%0d bytes, %0d/256 ns) that the list gate_mask shows keeps (%s)",
                               v, len, longest, mode_name(m));
         else if (started && h.death == "")
-          h.death = $sformatf("drop of VC %0d within four cycles of a list start", v);
+          h.death = $sformatf("drop of VC %0d within four cycles of a list start at gate_mask (swap at sample %0d, resumption at %0d)",
+                              v, h.swapped_at, h.resumed_at);
         return;
       end
 
