@@ -1292,6 +1292,17 @@ package dnd_egress_tb_pkg;
           // A link that falls again without a grant leaves nothing to check
           if (!served && waiting_grant && !waiting_drop && !(r1.link_ready[p] && r.link_ready[p]))
             continue;
+
+          // A drop waits behind a grant of equal or higher rank that waits for link_ready
+          if (!served && waiting_drop &&
+              !(r2.link_ready[p] && r1.link_ready[p] && r.link_ready[p])) begin
+            bit rival = 0;
+            for (int u = 0; u < num_vcs; u++)
+              if (u != v && (r2.maybe[p][u] | r1.maybe[p][u] | r.maybe[p][u]) &&
+                  prio(p, u) >= prio(p, v))
+                rival = 1;
+            if (rival) continue;
+          end
           work_checks++;
           if (!served) begin
             error($sformatf("cycle %0d: port %0d VC %0d %s and top-ranked since cycle %0d, nothing served",
