@@ -554,8 +554,9 @@ Reset
 
 rst_n asserts at once and is released through a three-flop synchronizer. While reset is
 asserted and on the release edge the AXI slave is not ready and shows no response,
-grant_valid is low and every gate_mask bit is closed, also in the cycles between the
-fall of rst_n and the next clock edge. After release every port is DISABLED, every
+grant_valid and irq are low and every gate_mask bit is closed, also in the cycles between
+the fall of rst_n and the next clock edge. irq stays low in the first cycle after release,
+because every interrupt cause is then clear. After release every port is DISABLED, every
 register and counter is zero, no frame is in flight and the remainder unit is idle. A
 request presented on AXI in the first cycle after release is taken in that cycle. The
 list RAMs and run tables keep no defined contents across a reset. The time bus is only

@@ -16,7 +16,7 @@ module dnd_egress_top_chk #(
     input logic [NUM_PORTS-1:0]                           grant_drop,
     input logic [NUM_PORTS-1:0]                           link_ready,
     input logic [NUM_PORTS-1:0]                           link_done,
-    input logic [NUM_PORTS-1:0][NUM_VCS-1:0]              gate_mask,
+    input logic [NUM_PORTS-1:0][             NUM_VCS-1:0] gate_mask,
 
     input logic                                  s_axi_awvalid,
     input logic                                  s_axi_awready,
@@ -76,7 +76,7 @@ module dnd_egress_top_chk #(
   logic quiet;
 
   assign quiet = grant_valid == '0 && gate_mask == '0 && !s_axi_awready && !s_axi_wready &&
-      !s_axi_arready && !s_axi_bvalid && !s_axi_rvalid;
+      !s_axi_arready && !s_axi_bvalid && !s_axi_rvalid && !irq;
 
   // rst_n may fall between rising edges and the outputs must follow at once, so we also
   // sample on the falling edge
@@ -85,6 +85,16 @@ module dnd_egress_top_chk #(
 
   a_reset_quiet_fall :
   assert property (@(negedge clk) started && in_reset |-> quiet);
+
+  // Every cause is clear after release, so irq is still low in the cycle that follows
+  logic was_in_reset = 1'b1;
+
+  always_ff @(posedge clk) begin
+    was_in_reset <= in_reset;
+  end
+
+  a_irq_after_release :
+  assert property (@(posedge clk) started && was_in_reset && !in_reset |-> !irq);
 
   a_irq_known :
   assert property (@(posedge clk) disable iff (in_reset) live |-> !$isunknown(irq));
@@ -107,8 +117,11 @@ module dnd_egress_top_chk #(
     end
 
     a_grant_known :
-    assert property (@(posedge clk) disable iff (in_reset)
-        live |-> !$isunknown(grant_valid[p]) && (!grant_valid[p] || !$isunknown({grant_vc[p], grant_drop[p]})));
+    assert property (@(posedge clk) disable iff (in_reset) live |-> !$isunknown(
+        grant_valid[p]
+    ) && (!grant_valid[p] || !$isunknown(
+        {grant_vc[p], grant_drop[p]}
+    )));
 
     a_gate_known :
     assert property (@(posedge clk) disable iff (in_reset) live |-> !$isunknown(gate_mask[p]));
@@ -153,7 +166,9 @@ module dnd_egress_top_chk #(
 
       a_head_len_stable :
       assert property (@(posedge clk) disable iff (in_reset || !neighbour_checks)
-          live && kept |=> !head_valid[p][v] || $stable(head_len[p][v]));
+          live && kept |=> !head_valid[p][v] || $stable(
+          head_len[p][v]
+      ));
 
       a_head_len_range :
       assert property (@(posedge clk) disable iff (in_reset || !neighbour_checks)
@@ -183,14 +198,15 @@ module dnd_egress_top_chk #(
       ar_open <= 0;
     end else begin
       aw_open <= aw_open + int'(s_axi_awvalid && s_axi_awready) - int'(s_axi_bvalid && s_axi_bready);
-      w_open  <= w_open + int'(s_axi_wvalid && s_axi_wready) - int'(s_axi_bvalid && s_axi_bready);
+      w_open <= w_open + int'(s_axi_wvalid && s_axi_wready) - int'(s_axi_bvalid && s_axi_bready);
       ar_open <= ar_open + int'(s_axi_arvalid && s_axi_arready) - int'(s_axi_rvalid && s_axi_rready);
     end
   end
 
   a_axi_outputs_known :
-  assert property (@(posedge clk) disable iff (in_reset)
-      live |-> !$isunknown({s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid}));
+  assert property (@(posedge clk) disable iff (in_reset) live |-> !$isunknown(
+      {s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid}
+  ));
 
   // No response without a request whose handshakes are complete
   a_b_after_request :
@@ -210,11 +226,17 @@ module dnd_egress_top_chk #(
   // Responses are held until taken
   a_b_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      live && s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bresp));
+      live && s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      s_axi_bresp
+  ));
 
   a_r_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      live && s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rdata) && $stable(s_axi_rresp));
+      live && s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      s_axi_rdata
+  ) && $stable(
+      s_axi_rresp
+  ));
 
   // One write and one read at a time, each channel register ready while it is empty
   a_aw_one :
@@ -238,14 +260,22 @@ module dnd_egress_top_chk #(
   // The master side: a request is held until it is taken
   a_aw_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      live && s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr));
+      live && s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
+      s_axi_awaddr
+  ));
 
   a_w_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      live && s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(s_axi_wdata) && $stable(s_axi_wstrb));
+      live && s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
+      s_axi_wdata
+  ) && $stable(
+      s_axi_wstrb
+  ));
 
   a_ar_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      live && s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr));
+      live && s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
+      s_axi_araddr
+  ));
 
 endmodule
