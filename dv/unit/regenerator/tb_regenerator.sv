@@ -476,10 +476,12 @@ module tb_regenerator;
   bit lock_reached;
   bit lock_due;
   bit lock_req_last;
+  bit lock_grant_last;
   int passed_count;
   always @(negedge clk) begin
     if (rst || !scoreboard_on) begin
       lock_req_last = 0;
+      lock_grant_last = 0;
       lock_reached = 0;
       lock_due = 0;
     end else begin
@@ -493,7 +495,9 @@ module tb_regenerator;
         check(0, "lock held after the build was done and the launch cycle reached");
         lock_due = 0;
       end
-      if (lock.req && lock.grant && cycle_count > grant_cycle) begin
+      // From the cycle after the grant, so that grant_cycle and expected_launch, which another
+      // block sets at the same edge, are already those of this lock in every simulator
+      if (lock.req && lock.grant && lock_grant_last) begin
         lock_launch = expected_launch;
         lock_ahead  = lock_launch - bus.cycle;
         if (lock_ahead == 0 || lock_ahead[CYCLE_W-1]) begin
@@ -506,6 +510,7 @@ module tb_regenerator;
         check(lock_reached, "lock released only after the launch cycle");
       if (!lock.req) lock_due = 0;
       lock_req_last = lock.req;
+      lock_grant_last = lock.req && lock.grant;
     end
   end
 
