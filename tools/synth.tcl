@@ -1,14 +1,29 @@
 # gatesyn script for one build onto the slow-corner ASAP7 libraries, with its reports.
-# Words: TOP FILE_LIST SDC OUT_DIR LIB_DIR THREADS RESET [NAME=VALUE ..]
+# Words: TOP FILE_LIST SDC OUT_DIR LIB_DIR THREADS RESET [NAME=VALUE | MACRO ..]
+# A word without = names a macro cell of the platform, whose MACRO.lib lies in LIB_DIR.
 
 lassign $argv top file_list sdc out_dir lib_dir threads reset
-set parameters [lrange $argv 7 end]
+set parameters {}
+set macros {}
+foreach word [lrange $argv 7 end] {
+  if {[string first = $word] >= 0} {
+    lappend parameters $word
+  } else {
+    lappend macros $word
+  }
+}
 file mkdir $out_dir
 
 # Libraries, the sequential one first because it sets the time unit (ps)
 foreach name {SEQ_RVT_SS_nldm_220123.lib AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
               OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz} {
   read_liberty $lib_dir/asap7sc7p5t_$name
+}
+
+# Macro libraries count in ns, so they come after the cells. Their instances stay black
+# boxes with this timing, and no simulation model of them is read.
+foreach macro $macros {
+  read_liberty $lib_dir/$macro.lib
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
