@@ -22,6 +22,8 @@ PARAMS_twoport := NUM_PORTS=2
 EGRESS_F := rtl/egress/dnd_egress.f
 EGRESS_MODELS := dv/models/fakeregfile_64x64.sv dv/models/fakeregfile_128x64.sv
 EGRESS_BUILDS := egress egress_narrow
+# Synthesis takes the register files from the platform's libraries as macros
+EGRESS_MACRO_CELLS := fakeregfile_64x64 fakeregfile_128x64
 PARAMS_egress :=
 PARAMS_egress_narrow := NUM_PORTS=2 NUM_VCS=2 LIST_DEPTH=4
 
@@ -30,6 +32,9 @@ TOP_SUITES := $(patsubst %/tests.txt,%,$(wildcard dv/top/tests.txt))
 EGRESS_SUITES := $(patsubst %/tests.txt,%,$(sort $(wildcard dv/egress/*/tests.txt)))
 # The top-level suite goes first, because its longest runs set the wall time
 SUITES ?= $(TOP_SUITES) $(EGRESS_SUITES) $(UNIT_SUITES)
+
+# Builds of make synth: the shipped builds of Dornoch-DPLL and the egress scheduler
+SYNTH_BUILDS ?= $(SHIPPED_BUILDS) egress
 
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module dnd_top
 SLANG_LINT := slang --top dnd_top --error-limit=20
@@ -127,14 +132,23 @@ mutants:
 	  --build-error="$(SIM_BUILD_ERROR_RE)" --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANTS_FLAGS)
 
 synth:
-	@set -eo pipefail; for build in $(SHIPPED_BUILDS); do \
-	  case $$build in default) params="";; nodrift) params="$(PARAMS_nodrift)";; noregen) params="$(PARAMS_noregen)";; esac; \
+	@set -eo pipefail; for build in $(SYNTH_BUILDS); do \
+	  case $$build in \
+	    default) design="dnd_top $(RTL_F) syn/dnd.sdc"; extra="";; \
+	    nodrift) design="dnd_top $(RTL_F) syn/dnd.sdc"; extra="$(PARAMS_nodrift)";; \
+	    noregen) design="dnd_top $(RTL_F) syn/dnd.sdc"; extra="$(PARAMS_noregen)";; \
+	    egress) design="dnd_egress_top $(EGRESS_F) syn/dnd_egress.sdc"; \
+	      extra="$(PARAMS_egress) $(EGRESS_MACRO_CELLS)";; \
+	    *) echo "synth: unknown build $$build"; exit 1;; \
+	  esac; \
 	  echo "synth: $$build"; mkdir -p $(BUILD)/synth/$$build; \
-	  $(SYN_CMD) dnd_top $(RTL_F) syn/dnd.sdc $(BUILD)/synth/$$build $(SYN_LIB_DIR) $(SYN_THREADS) rst_n $$params \
+	  $(SYN_CMD) $$design $(BUILD)/synth/$$build $(SYN_LIB_DIR) $(SYN_THREADS) rst_n $$extra \
 	    > $(BUILD)/synth/$$build/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$$build/synth.log; exit 1; }; \
 	done
-	@set -o pipefail; status=0; for build in $(SHIPPED_BUILDS); do \
-	  $(PYTHON) syn/synth_report.py $(BUILD)/synth/$$build | tee $(BUILD)/synth/$$build/summary.txt || status=1; \
+	@set -o pipefail; status=0; for build in $(SYNTH_BUILDS); do \
+	  case $$build in egress) top=dnd_egress_top;; *) top=dnd_top;; esac; \
+	  $(PYTHON) syn/synth_report.py $(BUILD)/synth/$$build --top $$top \
+	    | tee $(BUILD)/synth/$$build/summary.txt || status=1; \
 	done; exit $$status
 
 # Every formal/<job>/<job>.sby, proof and covers; fails on any job not proved or cover unreached

@@ -30,7 +30,6 @@ SEQUENTIAL_LINE = re.compile(rf"^\s*of which used for sequential elements: ({NUM
 SUBMODULE_COUNT_LINE = re.compile(r"^\s*\d+\s+- submodules$")
 SUBMODULE_LINE = re.compile(r"^\s*(\d+)\s+-\s+(\S+)$")
 SLACK_TOLERANCE = 0.15
-TOP = "dnd_top"
 
 
 class ReportError(Exception):
@@ -111,7 +110,7 @@ def module_of(name):
     return re.sub(r"(__[0-9a-f]+)?(\$\d+)?$", "", name)
 
 
-def parse_cells(path):
+def parse_cells(path, top):
     own = {}
     children = defaultdict(list)
     total = None
@@ -147,8 +146,8 @@ def parse_cells(path):
     total = own.pop("design hierarchy", None)
     if total is None:
         raise ReportError(f"{path}: no design hierarchy total")
-    if TOP not in own:
-        raise ReportError(f"{path}: no section for {TOP}")
+    if top not in own:
+        raise ReportError(f"{path}: no section for {top}")
 
     def inclusive(module, depth=0):
         if module not in own or depth > 32:
@@ -160,13 +159,13 @@ def parse_cells(path):
             area += child_area
         return cells, area
 
-    if inclusive(TOP)[0] != total[0]:
+    if inclusive(top)[0] != total[0]:
         raise ReportError(f"{path}: modules do not add up to the design total")
 
     # Units are the modules below the top, each with what it contains
     units = defaultdict(lambda: {"instances": 0, "cells": 0, "area": 0.0})
-    units[f"{TOP} (glue)"] = {"instances": 1, "cells": own[TOP][0], "area": own[TOP][1]}
-    for child in children[TOP]:
+    units[f"{top} (glue)"] = {"instances": 1, "cells": own[top][0], "area": own[top][1]}
+    for child in children[top]:
         cells, area = inclusive(child)
         unit = units[module_of(child)]
         unit["instances"] += 1
@@ -179,6 +178,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("report_dir", type=Path, help="folder of one build's synthesis reports")
     parser.add_argument("--name", default=None, help="build name for the printout")
+    parser.add_argument("--top", default="dnd_top", help="top module of the build")
     args = parser.parse_args()
     name = args.name or args.report_dir.name
 
@@ -186,7 +186,7 @@ def main():
         results = parse_results(args.report_dir / "results.txt")
         endpoints = parse_endpoints(args.report_dir / "endpoints.txt")
         period, estimate_slack = parse_estimate(args.report_dir / "estimate.txt")
-        modules, (total_cells, total_area) = parse_cells(args.report_dir / "cells.txt")
+        modules, (total_cells, total_area) = parse_cells(args.report_dir / "cells.txt", args.top)
     except ReportError as error:
         print(f"synthesis report {name}: {error}", file=sys.stderr)
         return 1
