@@ -1,5 +1,8 @@
 // Priority pick with round robin among equal priorities. The VC just after last goes first,
-// so we give every VC a turn number that is highest there and reduce the keys in a tree.
+// so we give every VC a turn number that is highest there. Priorities and turns come from
+// registers early in the cycle, while the eligible bits come late from the queues and the
+// link, so we rank every pair of VCs ahead and let the eligible VC win that no other
+// eligible VC outranks.
 module dnd_egress_selector_pick
   import dnd_egress_pkg::*;
 #(
@@ -15,42 +18,49 @@ module dnd_egress_selector_pick
     output logic                  winner_drop
 );
 
-  typedef struct packed {
-    logic                  eligible;
-    logic [PRIORITY_W-1:0] level;
-    logic [INDEX_W-1:0]    turn;
-    logic                  drop;
-    logic [INDEX_W-1:0]    vc;
-  } contender_t;
+  localparam int RANK_W = PRIORITY_W + INDEX_W;
 
-  localparam int KEY_W = 1 + PRIORITY_W + INDEX_W;
+  // Pairwise ranks. Ranks never tie, because turns differ.
+  logic [ RANK_W-1:0] rank        [NUM_VCS];
+  logic [NUM_VCS-1:0] outranked_by[NUM_VCS];
 
-  contender_t node[NUM_VCS];
-
-  // Reduction tree, node 0 ends up with the winner. Keys never tie, because turns differ.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      node[v].eligible = eligible[v];
-      node[v].level = vc_priority[v];
-      node[v].turn = last - INDEX_W'(v);
-      node[v].drop = drop[v];
-      node[v].vc = INDEX_W'(v);
+      rank[v] = {vc_priority[v], last - INDEX_W'(v)};
+      outranked_by[v] = '0;
     end
-    for (int step = 1; step < NUM_VCS; step = step * 2) begin
-      for (int left = 0; left + step < NUM_VCS; left = left + 2 * step) begin
-        if (node[left+step][$bits(
-                contender_t
-            )-1-:KEY_W] > node[left][$bits(
-                contender_t
-            )-1-:KEY_W]) begin
-          node[left] = node[left+step];
-        end
+    for (int high = 1; high < NUM_VCS; high++) begin
+      for (int low = 0; low < high; low++) begin
+        outranked_by[low][high] = rank[high] > rank[low];
+        outranked_by[high][low] = !outranked_by[low][high];
       end
     end
   end
 
-  assign valid       = node[0].eligible;
-  assign vc          = node[0].vc;
-  assign winner_drop = node[0].drop;
+  // Winner among the eligible VCs, or the top rank when none is eligible
+  logic [NUM_VCS-1:0] eligible_winner;
+  logic [NUM_VCS-1:0] top_rank;
+  logic [NUM_VCS-1:0] winner;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      eligible_winner[v] = eligible[v] && ((eligible & outranked_by[v]) == '0);
+      top_rank[v] = outranked_by[v] == '0;
+    end
+  end
+
+  assign valid  = eligible != '0;
+  assign winner = valid ? eligible_winner : top_rank;
+
+  always_comb begin
+    vc = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (winner[v]) begin
+        vc = vc | INDEX_W'(v);
+      end
+    end
+  end
+
+  assign winner_drop = (winner & drop) != '0;
 
 endmodule
