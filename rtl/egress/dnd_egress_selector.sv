@@ -111,7 +111,7 @@ module dnd_egress_selector
   logic                   take_drop;
   logic                   take;
   logic [    NUM_VCS-1:0] take_vc;
-  logic [BYTE_TIME_W-1:0] byte_time;
+  logic [BYTE_TIME_W-1:0] byte_time_q;
 
   assign take_grant = cand_valid_q && !cand_drop_q && link_ready && head_valid[cand_vc_q] &&
       gate.gate[cand_vc_q] && gate.grant_en && !inflight_full && rate_steady;
@@ -132,7 +132,10 @@ module dnd_egress_selector
   logic [NUM_VCS-1:0] next_fit;
   logic [NUM_VCS-1:0] next_drop;
 
-  assign byte_time = cfg.byte_time[link_rate];
+  // Byte time of the link rate, registered beside the lengths in the duration units
+  always_ff @(posedge clk) begin
+    byte_time_q <= cfg.byte_time[link_rate];
+  end
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     dnd_egress_selector_duration u_duration (
@@ -143,7 +146,7 @@ module dnd_egress_selector
         .next_valid     (next_valid[v]),
         .next_len       (next_len[v]),
         .take           (take_vc[v]),
-        .byte_time      (byte_time),
+        .byte_time      (byte_time_q),
         .overhead_margin(overhead_margin_q),
         .rate_same      (rate_same),
         .fit_en         (gate.fit_en),

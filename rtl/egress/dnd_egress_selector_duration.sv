@@ -1,8 +1,11 @@
 // Fit need of one VC's head and second frame: the duration rounded up to whole ns plus the fit
-// margin, formed in two stages and compared against the window and the drop limit in a third.
-// When the VC goes, the head stages load what the second frame's stages would have, so a
-// frame keeps its formed need as it moves up. Each stage carries a known bit that is set
-// only while the same frame has been in its place since the stage's input was taken.
+// margin, compared against the window and the drop limit. The lengths come late from the
+// queues, so the first stage only registers them, with the byte time that the selector
+// registers for the link rate of the same cycle, and the second forms the need from
+// registers alone. When the VC goes, the head stages load what the second frame's stages
+// would have, so a frame keeps its formed need as it moves up. Each stage carries a known
+// bit that is set only while the same frame has been in its place since the stage's input
+// was taken.
 module dnd_egress_selector_duration
   import dnd_egress_pkg::*;
 #(
@@ -30,48 +33,34 @@ module dnd_egress_selector_duration
     output logic                   next_drop
 );
 
-  localparam int PRODUCT_W = FRAME_LEN_W + BYTE_TIME_W;
-  localparam int PRODUCT_NS_W = PRODUCT_W - BYTE_FRAC_W;
+  localparam int SUM_W = NEED_W + BYTE_FRAC_W;
 
-  typedef struct packed {
-    logic [PRODUCT_NS_W-1:0] ns;
-    logic                    round_up;
-  } product_t;
-
-  // Products
-  logic     [PRODUCT_W-1:0] head_product;
-  logic     [PRODUCT_W-1:0] next_product;
-  product_t                 head_product_d;
-  product_t                 next_product_d;
-  product_t                 head_product_q;
-  product_t                 next_product_q;
-  logic                     head_product_known_q;
-  logic                     next_product_known_q;
-
-  assign head_product = PRODUCT_W'(head_len) * PRODUCT_W'(byte_time);
-  assign next_product = PRODUCT_W'(next_len) * PRODUCT_W'(byte_time);
-  assign head_product_d = '{
-          ns: head_product[PRODUCT_W-1:BYTE_FRAC_W],
-          round_up: |head_product[BYTE_FRAC_W-1:0]
-      };
-  assign next_product_d = '{
-          ns: next_product[PRODUCT_W-1:BYTE_FRAC_W],
-          round_up: |next_product[BYTE_FRAC_W-1:0]
-      };
+  // Lengths
+  logic [FRAME_LEN_W-1:0] head_len_q;
+  logic [FRAME_LEN_W-1:0] next_len_q;
+  logic                   head_len_known_q;
+  logic                   next_len_known_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      head_product_known_q <= 1'b0;
-      next_product_known_q <= 1'b0;
+      head_len_known_q <= 1'b0;
+      next_len_known_q <= 1'b0;
     end else begin
-      head_product_known_q <= take ? next_valid : head_valid;
-      next_product_known_q <= !take && next_valid;
+      head_len_known_q <= take ? next_valid : head_valid;
+      next_len_known_q <= !take && next_valid;
     end
-    head_product_q <= take ? next_product_d : head_product_d;
-    next_product_q <= next_product_d;
+    head_len_q <= take ? next_len : head_len;
+    next_len_q <= next_len;
   end
 
-  // Needs
+  // Needs. Adding all ones below the ns point rounds the duration up, and the margin goes
+  // in above it.
+  logic [ SUM_W-1:0] round_margin;
+  // The bits below the ns point only carry into the need
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ SUM_W-1:0] head_sum;
+  logic [ SUM_W-1:0] next_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NEED_W-1:0] head_need_d;
   logic [NEED_W-1:0] next_need_d;
   logic [NEED_W-1:0] head_need_q;
@@ -79,10 +68,11 @@ module dnd_egress_selector_duration
   logic              head_need_known_q;
   logic              next_need_known_q;
 
-  assign head_need_d = NEED_W'(head_product_q.ns) + NEED_W'(overhead_margin) +
-      NEED_W'(head_product_q.round_up);
-  assign next_need_d = NEED_W'(next_product_q.ns) + NEED_W'(overhead_margin) +
-      NEED_W'(next_product_q.round_up);
+  assign round_margin = {NEED_W'(overhead_margin), {BYTE_FRAC_W{1'b1}}};
+  assign head_sum = SUM_W'(head_len_q) * SUM_W'(byte_time) + round_margin;
+  assign next_sum = SUM_W'(next_len_q) * SUM_W'(byte_time) + round_margin;
+  assign head_need_d = head_sum[SUM_W-1:BYTE_FRAC_W];
+  assign next_need_d = next_sum[SUM_W-1:BYTE_FRAC_W];
 
   // A change of link_rate makes every stage formed with the old byte time unknown
   always_ff @(posedge clk) begin
@@ -90,9 +80,9 @@ module dnd_egress_selector_duration
       head_need_known_q <= 1'b0;
       next_need_known_q <= 1'b0;
     end else begin
-      head_need_known_q <= rate_same && (take ? next_product_known_q && next_valid :
-          head_product_known_q && head_valid);
-      next_need_known_q <= rate_same && !take && next_product_known_q && next_valid;
+      head_need_known_q <= rate_same && (take ? next_len_known_q && next_valid :
+          head_len_known_q && head_valid);
+      next_need_known_q <= rate_same && !take && next_len_known_q && next_valid;
     end
     head_need_q <= take ? next_need_d : head_need_d;
     next_need_q <= next_need_d;
