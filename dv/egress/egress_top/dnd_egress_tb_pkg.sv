@@ -173,9 +173,15 @@ package dnd_egress_tb_pkg;
       return longint'(longest[v]) << shift;
     endfunction
 
-    // A head of this VC is dropped when its duration is above this run
+    // A head is due for a drop when its duration and the drop margin (fit margin, window
+    // lag and one run unit) exceed the longest run of its VC
     function bit drops(int v);
       return longest[v] != 0 && longest[v] != 255;
+    endfunction
+
+    function bit due(int v, longint duration);
+      longint margin = FIT_MARGIN_NS + DROP_LAG_NS + (longint'(1) << shift);
+      return drops(v) && duration + (margin << 8) > (longest_ns(v) << 8);
     endfunction
 
     function longint offset(longint ns);
@@ -270,6 +276,7 @@ package dnd_egress_tb_pkg;
     bit [MAX_VCS-1:0] sure[MAX_PORTS];
     bit [MAX_VCS-1:0] maybe[MAX_PORTS];
     bit [MAX_VCS-1:0] must_drop[MAX_PORTS];
+    int last_served[MAX_PORTS];
   endclass
 
   // One reading of a port's state. The model keeps every reading that the outputs seen
@@ -664,6 +671,7 @@ package dnd_egress_tb_pkg;
     longint grants[MAX_PORTS][MAX_VCS];
     bit [NUM_CAUSES-1:0] causes[MAX_PORTS];
     flight flights[MAX_PORTS][$];
+    int last_served[MAX_PORTS];
 
     port_state hyps[MAX_PORTS][$];
 
@@ -741,6 +749,7 @@ package dnd_egress_tb_pkg;
         causes[p] = '0;
         for (int v = 0; v < MAX_VCS; v++) grants[p][v] = 0;
         flights[p].delete();
+        last_served[p] = num_vcs - 1;
         hyps[p].delete();
         hyps[p].push_back(h);
         quiet_from[p] = -1;
@@ -952,6 +961,8 @@ package dnd_egress_tb_pkg;
       hyps[p] = unique_states;
       if (hyps[p].size() == 1 && hyps[p][0].swapped_at == t) swaps_seen++;
 
+      r.last_served[p] = last_served[p];
+      if (r.grant_valid[p]) last_served[p] = r.grant_vc[p];
       port_checks(p, r);
       track_flights(p, r);
       selection_checks(p, r);
@@ -1003,18 +1014,21 @@ package dnd_egress_tb_pkg;
         if (b != null && b.jump) jumped = 1;
       end
 
+      // Drops follow the list that gate_mask shows, and none comes in the four cycles
+      // after gate_mask starts to show a new list
       if (r.grant_drop[p]) begin
-        bit legal = 0;
-        for (int k = 0; k <= GATE_L; k++) begin
-          port_mode_e m = h.mode_at[(t-k)%RING];
-          gate_list list = h.list_at[(t-k)%RING];
-          if (list == null) continue;
-          if (m != MODE_RUNNING && m != MODE_SAFE_ANCHOR && m != MODE_SAFE_READY) continue;
-          if (list.drops(v) && longest > (list.longest_ns(v) << 8)) legal = 1;
-        end
+        port_mode_e m = h.mode_at[(t-GATE_L)%RING];
+        gate_list list = h.list_at[(t-GATE_L)%RING];
+        bit legal = list != null && list.due(v, longest) &&
+            (m == MODE_RUNNING || m == MODE_SAFE_ANCHOR || m == MODE_SAFE_READY);
+        bit started = (h.swapped_at >= t - 2 * GATE_L + 1 && h.swapped_at <= t - GATE_L) ||
+            (h.resumed_at >= t - 2 * GATE_L + 1 && h.resumed_at <= t - GATE_L);
         if (!legal && h.death == "")
-          h.death = $sformatf("drop of VC %0d (%0d bytes, %0d/256 ns) that its longest run keeps (%s)",
-                              v, len, longest, mode_name(h.mode));
+          h.death = $sformatf("drop of VC %0d (%0d bytes, %0d/256 ns) that the list gate_mask shows keeps (%s)",
+                              v, len, longest, mode_name(m));
+        else if (started && h.death == "")
+          h.death = $sformatf("drop of VC %0d within four cycles of a list start at gate_mask (swap at sample %0d, resumption at %0d)",
+                              v, h.swapped_at, h.resumed_at);
         return;
       end
 
@@ -1072,9 +1086,8 @@ package dnd_egress_tb_pkg;
       for (int k = 0; k <= 10; k++) begin
         cycle_record b = back(k);
         if (b == null) break;
-        $display({"debug: t-%0d ns %0d gate %02x heads %02x ready %0d grant %0d/%0d sure %02x ",
-                  "maybe %02x | VC %0d len %0d age %0d window %0d..%0d | VC %0d len %0d age %0d ",
-                  "window %0d..%0d"}, k, b.ns, b.gate[p], b.head_valid[p], b.link_ready[p],
+        $display("debug: t-%0d ns %0d gate %02x heads %02x ready %0d grant %0d/%0d sure %02x maybe %02x | VC %0d len %0d age %0d window %0d..%0d | VC %0d len %0d age %0d window %0d..%0d",
+                 k, b.ns, b.gate[p], b.head_valid[p], b.link_ready[p],
                  b.grant_valid[p], b.grant_vc[p], b.sure[p], b.maybe[p], v, b.head_len[p][v],
                  b.head_age[p][v], h.window_lo[(t-k)%RING][v], h.window_hi[(t-k)%RING][v], w,
                  b.head_len[p][w], b.head_age[p][w], h.window_lo[(t-k)%RING][w],
@@ -1152,6 +1165,11 @@ package dnd_egress_tb_pkg;
       return 1;
     endfunction
 
+    function bit ahead_in_turn(int p, int u, int v, cycle_record r);
+      int last = r.last_served[p];
+      return (u - last - 1 + num_vcs) % num_vcs < (v - last - 1 + num_vcs) % num_vcs;
+    endfunction
+
     function void selection_checks(int p, cycle_record r);
       longint t = r.cycle;
       port_state h = hyps[p][0];
@@ -1172,9 +1190,8 @@ package dnd_egress_tb_pkg;
           longint need;
           bit dropping = 0;
           if (!r.head_valid[p][v]) continue;
-          if (h.running != null && h.running.drops(v) &&
-              (h.mode == MODE_RUNNING || h.mode == MODE_SAFE_ANCHOR || h.mode == MODE_SAFE_READY) &&
-              d > (h.running.longest_ns(v) << 8))
+          if (h.running != null && h.running.due(v, d) &&
+              (h.mode == MODE_RUNNING || h.mode == MODE_SAFE_ANCHOR || h.mode == MODE_SAFE_READY))
             dropping = 1;
           if (dropping) begin
             r.maybe[p][v] = 1'b1;
@@ -1259,9 +1276,13 @@ package dnd_egress_tb_pkg;
           bit top = 1;
           bit served = 0;
           if (!waiting_grant && !waiting_drop) continue;
+          // Equal priorities take turns after the last VC granted or dropped
           for (int u = 0; u < num_vcs; u++) begin
-            if (u == v) continue;
-            if ((r2.maybe[p][u] | r1.maybe[p][u] | r.maybe[p][u]) && prio(p, u) > prio(p, v)) top = 0;
+            if (u == v || !(r2.maybe[p][u] | r1.maybe[p][u] | r.maybe[p][u])) continue;
+            if (prio(p, u) > prio(p, v)) top = 0;
+            if (prio(p, u) == prio(p, v) && (ahead_in_turn(p, u, v, r2) || ahead_in_turn(p, u, v, r1) ||
+                                             ahead_in_turn(p, u, v, r)))
+              top = 0;
           end
           if (!top) continue;
           if (r2.grant_valid[p] && prio(p, r2.grant_vc[p]) >= prio(p, v)) served = 1;
@@ -1271,10 +1292,27 @@ package dnd_egress_tb_pkg;
           // A link that falls again without a grant leaves nothing to check
           if (!served && waiting_grant && !waiting_drop && !(r1.link_ready[p] && r.link_ready[p]))
             continue;
+
+          // A drop waits behind a grant of equal or higher rank that waits for link_ready
+          if (!served && waiting_drop &&
+              !(r2.link_ready[p] && r1.link_ready[p] && r.link_ready[p])) begin
+            bit rival = 0;
+            for (int u = 0; u < num_vcs; u++)
+              if (u != v && (r2.maybe[p][u] | r1.maybe[p][u] | r.maybe[p][u]) &&
+                  prio(p, u) >= prio(p, v))
+                rival = 1;
+            if (rival) continue;
+          end
           work_checks++;
-          if (!served)
+          if (!served) begin
             error($sformatf("cycle %0d: port %0d VC %0d %s and top-ranked since cycle %0d, nothing served",
                             t, p, v, waiting_grant ? "eligible with link_ready" : "due for a drop", t - 2));
+            if (waiting_drop && h.running != null)
+              $display("model:   head %0d bytes, %0d/256 ns, longest run %0d units of %0d ns",
+                       r.head_len[p][v], duration(p, r.head_len[p][v], r.link_rate[p]),
+                       h.running.longest[v], 1 << h.running.shift);
+            if ($test$plusargs("debug")) dump(p, h, v, v);
+          end
         end
       end
     endfunction
