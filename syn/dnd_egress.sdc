@@ -16,8 +16,8 @@ set axi_outputs [get_ports {s_axi_awready s_axi_wready s_axi_bvalid s_axi_bresp*
                             s_axi_rdata* s_axi_rresp* irq}]
 set reset_input [get_ports rst_n]
 
-# The time bus leaves Dornoch-DPLL straight from its registers, so it only needs room for
-# their clock to output delay and the wire between the two blocks.
+# The time bus comes from registers of Dornoch-DPLL through at most one gate, so it only
+# needs room for their clock to output delay and the wire between the two blocks.
 set_input_delay -clock clk -max 400 $time_inputs
 set_input_delay -clock clk -min 50 $time_inputs
 
