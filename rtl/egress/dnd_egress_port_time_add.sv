@@ -14,11 +14,10 @@ module dnd_egress_port_time_add
   // The sum less one second is formed beside the sum, and its sign tells the wrap, so that
   // the second stage has the wrap from a register and no compare ahead of its adder
   logic [  NS_W:0] raw;
-  // Bit NS_W takes part only in the sign
+  // Only the sign is read
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NS_W+1:0] less_second;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NS_W-1:0] wrapped;
   logic            over;
 
   always_ff @(posedge clk) begin
@@ -27,11 +26,10 @@ module dnd_egress_port_time_add
   end
 
   assign over = !less_second[NS_W+1];
-  assign wrapped = less_second[NS_W-1:0];
 
   // The sum again one second later, so that a watch can subtract without a wrap
   always_ff @(posedge clk) begin
-    sum    <= over ? wrapped : raw[NS_W-1:0];
+    sum    <= over ? NS_W'(raw - SECOND) : raw[NS_W-1:0];
     sum_hi <= over ? raw : raw + SECOND;
   end
 
