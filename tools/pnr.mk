@@ -40,3 +40,8 @@ pnr-tools-check:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+
+# Gate-level run of the egress scheduler: the shipped build flat, with the second
+# register-file macro's library after the first
+PNR_GATE_EGRESS_SYNTH_CMD = TMPDIR=$${TMPDIR:-/tmp} $(PNR_SYNTH_CMD) \
+  --lib $(PNR_LIB_DIR)/fakeregfile_128x64.lib
