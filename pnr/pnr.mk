@@ -114,3 +114,40 @@ $(PNR_GATE)/netlist.v: $(RTL_F) $(PNR_TOP_SDC) | pnr-tools-check
 	  -o $@.tmp -f $(RTL_F) > $(PNR_GATE)/synth.log 2>&1
 	sed 's/^module dnd_top(/module dnd_top_netlist(/' $@.tmp > $@
 	rm $@.tmp
+
+# Gate-level run of the egress scheduler
+# The shipped build is synthesized flat at the slow corner, with its register files left
+# as macros that the simulation models of dv/models stand in for. The testbench reads
+# only the ports, so a stand-in dnd_egress_top around the netlist takes the RTL's place,
+# and the port checker and the known-output check bind to it. The checkers of the inner
+# units have nothing to bind to and are left out.
+PNR_GATE_EGRESS := $(PNR_BUILD)/gate_egress
+PNR_GATE_EGRESS_SDC ?= syn/dnd_egress.sdc
+PNR_GATE_EGRESS_TEST ?= e3_lane_loss_drop
+PNR_GATE_EGRESS_SUITE := dv/egress/egress_top
+PNR_GATE_EGRESS_SOURCES := $(shell cat $(EGRESS_F))
+
+.PHONY: pnr-gate-egress
+
+pnr-gate-egress: $(PNR_GATE_EGRESS)/netlist.v
+	$(PYTHON) pnr/make_egress_shim.py $< $(PNR_GATE_EGRESS)/dnd_egress_top_shim.sv
+	rm -rf $(PNR_GATE_EGRESS)/egress_top $(PNR_GATE_EGRESS)/runs
+	mkdir -p $(PNR_GATE_EGRESS)/egress_top
+	{ grep -E '_pkg\.sv$$' $(EGRESS_F); \
+	  printf '%s\n' $(PNR_CELL_MODELS) $< pnr/gate/dnd_gate_known_chk.sv \
+	    pnr/gate/dnd_egress_gate_known_bind.sv $(PNR_GATE_EGRESS)/dnd_egress_top_shim.sv; \
+	  grep -v -E '^-f rtl/|^dv/egress/checkers/' $(PNR_GATE_EGRESS_SUITE)/tb.f; \
+	  grep -E '^dv/egress/checkers/dnd_egress_top_' $(PNR_GATE_EGRESS_SUITE)/tb.f; \
+	} > $(PNR_GATE_EGRESS)/egress_top/tb.f
+	grep -E '^$(PNR_GATE_EGRESS_TEST)[[:space:]]+[0-9]+[[:space:]]*$$' \
+	  $(PNR_GATE_EGRESS_SUITE)/tests.txt > $(PNR_GATE_EGRESS)/egress_top/tests.txt
+	$(PYTHON) dv/scripts/run_tests.py $(PNR_GATE_EGRESS)/egress_top \
+	  --sim="$(SIM_CMD) $(PNR_GATE_SIM_OPTS)" --random-init="$(SIM_RANDOM_INIT)" \
+	  --param="$(SIM_PARAM)" --build $(PNR_GATE_EGRESS)/runs --jobs 1 --timeout $(PNR_GATE_TIMEOUT)
+
+$(PNR_GATE_EGRESS)/netlist.v: $(EGRESS_F) $(PNR_GATE_EGRESS_SOURCES) $(PNR_GATE_EGRESS_SDC) | pnr-tools-check
+	mkdir -p $(PNR_GATE_EGRESS)
+	$(PNR_GATE_EGRESS_SYNTH_CMD) --top dnd_egress_top $(PNR_SYNTH_SDC) $(PNR_GATE_EGRESS_SDC) \
+	  -o $@.tmp -f $(EGRESS_F) > $(PNR_GATE_EGRESS)/synth.log 2>&1
+	sed 's/^module dnd_egress_top(/module dnd_egress_top_netlist(/' $@.tmp > $@
+	rm $@.tmp
