@@ -8,11 +8,22 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 SIGNAL = re.compile(r"^\s*(?P<type>\w+(?:::\w+)?(?:\s+signed)?(?:\s*\[[^\]]+\])*)\s+"
-                    r"(?P<name>\w+)\s*(?P<unpacked>\[[^\]]+\])?\s*;")
+                    r"(?P<name>\w+)\s*(?P<unpacked>(?:\[[^\]]+\]\s*)*)\s*;")
 MODPORT = re.compile(r"modport\s+(?P<name>\w+)\s*\((?P<body>[^)]*)\)\s*;", re.S)
+PARAMETER = re.compile(r"parameter\s+\w+\s+(\w+)\s*=")
 IF_PORT = re.compile(r"^\s*(?P<interface>dnd_\w+_if)\.(?P<modport>\w+)\s+(?P<name>\w+)"
                      r"\s*(?P<array>\[[^\]]+\])?\s*,?\s*$")
 PLAIN_PORT = re.compile(r"^\s*(input|output)\b")
+
+# Widths of the egress list RAM clients by port name, as dnd_egress_top sizes them
+EGRESS_MEM_WIDTHS = {
+    "engine": ("1 + $clog2(LIST_DEPTH / 2)", "LIST_WORD_W"),
+    "pass": ("1 + $clog2(LIST_DEPTH / 2)", "LIST_WORD_W"),
+    "list_rd": ("1 + $clog2(LIST_DEPTH / 2)", "LIST_WORD_W"),
+    "host": ("1 + $clog2(LIST_DEPTH)", "ENTRY_BITS"),
+    "table_wr": ("1 + $clog2(LIST_DEPTH)", "NUM_VCS * RUN_W"),
+    "table_rd": ("1 + $clog2(LIST_DEPTH)", "NUM_VCS * RUN_W"),
+}
 
 
 def strip_comments(text):
@@ -22,15 +33,19 @@ def strip_comments(text):
 
 def read_interfaces():
     interfaces = {}
-    for path in sorted((ROOT / "rtl" / "if").glob("*.sv")):
+    paths = [path for folder in (ROOT / "rtl" / "if", ROOT / "rtl" / "egress" / "if")
+             for path in sorted(folder.glob("*.sv"))]
+    for path in paths:
         text = strip_comments(path.read_text())
         name = re.search(r"interface\s+(\w+)", text).group(1)
-        body = text.split(";", 1)[1] if "#(" not in text.split(";", 1)[0] else text
+        head = text.split(";", 1)[0]
+        body = text.split(";", 1)[1] if "#(" not in head else text
         signals = {}
         for line in body.splitlines():
             match = SIGNAL.match(line)
             if match and match["type"].split()[0] not in ("import", "parameter", "modport"):
-                signals[match["name"]] = (match["type"], match["unpacked"] or "")
+                unpacked = " ".join(re.findall(r"\[[^\]]+\]", match["unpacked"]))
+                signals[match["name"]] = (match["type"], unpacked)
         modports = {}
         for match in MODPORT.finditer(text):
             direction = None
@@ -41,8 +56,10 @@ def read_interfaces():
                 elif word:
                     ports[word] = direction
             modports[match["name"]] = ports
+        egress = name.startswith("dnd_egress_")
         interfaces[name] = {"signals": signals, "modports": modports,
-                            "sized": "NUM_PORTS" in text.split(";", 1)[0]}
+                            "parameters": PARAMETER.findall(head) if "#(" in head else [],
+                            "sized": not egress and "NUM_PORTS" in head}
     return interfaces
 
 
@@ -75,9 +92,25 @@ def read_unit(unit):
     return imports, parameters, plain, interface_ports
 
 
+def interface_parameters(interface, port, unit_parameters):
+    if interface["sized"]:
+        return [("NUM_PORTS", "NUM_PORTS")]
+    values = []
+    for name in interface["parameters"]:
+        if name in ("ADDR_W", "DATA_W"):
+            if port not in EGRESS_MEM_WIDTHS:
+                raise SystemExit(f"{port}: no list RAM widths for this port name")
+            values.append((name, EGRESS_MEM_WIDTHS[port][name == "DATA_W"]))
+        elif name in unit_parameters:
+            values.append((name, name))
+    return values
+
+
 def harness(unit, interfaces):
     imports, parameters, plain, interface_ports = read_unit(unit)
-    imports = ["dnd_pkg"] + [name for name in imports if name != "dnd_pkg"]
+    if not unit.startswith("dnd_egress_"):
+        imports = ["dnd_pkg"] + [name for name in imports if name != "dnd_pkg"]
+    unit_parameters = [parameter.split("=")[0].split()[-1] for parameter in parameters]
     ports = list(plain)
     body = []
     connections = [re.findall(r"(\w+)\s*(?:\[[^\]]*\])?$", port)[0] for port in plain]
@@ -85,12 +118,18 @@ def harness(unit, interfaces):
     for port in interface_ports:
         interface = interfaces[port["interface"]]
         name, array = port["name"], port["array"] or ""
-        size = " #(\n      .NUM_PORTS(NUM_PORTS)\n  )" if interface["sized"] else ""
+        values = interface_parameters(interface, name, unit_parameters)
+        size = ""
+        if values:
+            size = " #(\n" + ",\n".join(f"      .{key}({value})" for key, value in values) + "\n  )"
         body.append(f"  {port['interface']}{size} {name} {array}();")
         for signal, direction in interface["modports"][port["modport"]].items():
             if direction is None:
                 raise SystemExit(f"{unit}: no direction for {signal}")
             kind, unpacked = interface["signals"][signal]
+            for key, value in values:
+                if key != value:
+                    kind = re.sub(rf"\b{key}\b", f"({value})", kind)
             flat = f"{name}_{signal}"
             dims = " ".join(part for part in (array, unpacked) if part)
             ports.append(f"{direction} {kind} {flat}{' ' + dims if dims else ''}")
@@ -99,7 +138,8 @@ def harness(unit, interfaces):
                 target, source = f"{name}[{index}].{signal}", f"{flat}[{index}]"
                 line = (f"assign {target} = {source};" if direction == "input"
                         else f"assign {source} = {target};")
-                body.append(f"  for (genvar {index} = 0; {index} < NUM_PORTS; {index}++) begin : "
+                bound = array.strip()[1:-1].strip()
+                body.append(f"  for (genvar {index} = 0; {index} < {bound}; {index}++) begin : "
                             f"g_{name}_{signal}\n    {line}\n  end")
             elif direction == "input":
                 body.append(f"  assign {name}.{signal} = {flat};")
