@@ -40,3 +40,9 @@ pnr-tools-check:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+
+# Egress units: the run table's register file is the 128-word macro, whose library
+# comes after the others like the 64-word one
+PNR_EGRESS_LIBS = $(PNR_LIBS) $(PNR_LIB_DIR)/fakeregfile_128x64.lib
+PNR_EGRESS_SYNTH_CMD = $(PNR_SYNTH_CMD) --lib $(PNR_LIB_DIR)/fakeregfile_128x64.lib
+PNR_EGRESS_REF_CMD = $(PNR_REF_CMD) --lib $(PNR_LIB_DIR)/fakeregfile_128x64.lib
