@@ -41,11 +41,11 @@ PNR_FLOW_VARS_reset_sync = HOLD_SLACK_MARGIN=20
 
 # Every unit is taken as far as it goes before the report, which fails on any miss
 pnr:
-	status=0; $(MAKE) -k $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	status=0; $(MAKE) -k $(addprefix pnr-,$(PNR_UNITS) $(PNR_EGRESS_UNITS)) || status=1; \
 	$(MAKE) pnr-report || status=1; exit $$status
 
 pnr-report:
-	$(PYTHON) pnr/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_UNITS))
+	$(PYTHON) pnr/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_UNITS) $(PNR_EGRESS_UNITS))
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_BUILD)/%/eq.pass
 
@@ -81,6 +81,51 @@ $(PNR_BUILD)/%/eq.pass: $(PNR_BUILD)/%/flow.done
 	$(PNR_REF_CMD) --top $(call pnr_top,$*) $(call pnr_params,$*) -o $(PNR_BUILD)/$*/eq/in/ref.v \
 	  -f $(RTL_F) $(call pnr_harness,$*) > $(PNR_BUILD)/$*/eq/ref.log 2>&1
 	$(PNR_EQ_JOB_CMD) $(call pnr_top,$*) $(PNR_LIBS) > $(PNR_BUILD)/$*/eq/job.yaml
+	cd $(PNR_BUILD)/$*/eq && $(PNR_EQ_CMD) job.yaml > run.log 2>&1 \
+	  || { echo "equivalence of $* not proved, see $(PNR_BUILD)/$*/eq/run.log"; exit 1; }
+	touch $@
+
+# Egress scheduler units of the shipped build
+# The eight ports are the same RTL and differ only in which change-time compare they
+# read, so one port engine, commit unit, selector and list RAM stand for all eight. The
+# list RAM layout holds the two register-file macros of one port. dnd_egress_top adds
+# only wiring, the reset synchronizer (laid out as reset_sync) and the reset gating of
+# the grant and gate outputs.
+PNR_EGRESS_UNITS ?= egress_time egress_remainder egress_commit egress_port egress_selector \
+  egress_regs egress_list_ram
+PNR_EGRESS_NETLISTS := $(foreach unit,$(PNR_EGRESS_UNITS),$(PNR_BUILD)/$(unit)/synth/netlist.v)
+PNR_EGRESS_PROOFS := $(foreach unit,$(PNR_EGRESS_UNITS),$(PNR_BUILD)/$(unit)/eq.pass)
+
+# A unit with macros alone in a core sized by cell area leaves no room around them
+PNR_FLOW_VARS_egress_list_ram = CORE_UTILIZATION=20
+
+.PHONY: pnr-egress pnr-egress-report $(addprefix pnr-,$(PNR_EGRESS_UNITS))
+
+pnr-egress:
+	status=0; $(MAKE) -k $(addprefix pnr-,$(PNR_EGRESS_UNITS)) || status=1; \
+	$(MAKE) pnr-egress-report || status=1; exit $$status
+
+pnr-egress-report:
+	$(PYTHON) pnr/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_EGRESS_UNITS))
+
+$(addprefix pnr-,$(PNR_EGRESS_UNITS)): pnr-%: $(PNR_BUILD)/%/eq.pass
+
+$(PNR_EGRESS_NETLISTS): $(PNR_BUILD)/%/synth/netlist.v: $$(call pnr_harness,$$*) $(PNR_SDC) $(EGRESS_F) $(RTL_SOURCES) | pnr-tools-check
+	rm -rf $(PNR_BUILD)/$*/synth
+	mkdir -p $(PNR_BUILD)/$*/synth
+	$(PNR_EGRESS_SYNTH_CMD) --top $(call pnr_top,$*) $(PNR_SYNTH_SDC) $(PNR_SDC) \
+	  $(PNR_SYNTH_STAGES) $(PNR_BUILD)/$*/synth/stages -o $@.tmp \
+	  -f $(EGRESS_F) $(call pnr_harness,$*) > $(PNR_BUILD)/$*/synth/synth.log 2>&1
+	mv $@.tmp $@
+
+$(PNR_EGRESS_PROOFS): $(PNR_BUILD)/%/eq.pass: $(PNR_BUILD)/%/flow.done
+	rm -rf $(PNR_BUILD)/$*/eq $@
+	mkdir -p $(PNR_BUILD)/$*/eq/in
+	cp -r $(PNR_BUILD)/$*/synth/stages $(PNR_BUILD)/$*/eq/in/stages
+	cp $(call pnr_results,$*)/6_final.v $(PNR_BUILD)/$*/eq/in/net.v
+	$(PNR_EGRESS_REF_CMD) --top $(call pnr_top,$*) -o $(PNR_BUILD)/$*/eq/in/ref.v \
+	  -f $(EGRESS_F) $(call pnr_harness,$*) > $(PNR_BUILD)/$*/eq/ref.log 2>&1
+	$(PNR_EQ_JOB_CMD) $(call pnr_top,$*) $(PNR_EGRESS_LIBS) > $(PNR_BUILD)/$*/eq/job.yaml
 	cd $(PNR_BUILD)/$*/eq && $(PNR_EQ_CMD) job.yaml > run.log 2>&1 \
 	  || { echo "equivalence of $* not proved, see $(PNR_BUILD)/$*/eq/run.log"; exit 1; }
 	touch $@
