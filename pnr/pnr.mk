@@ -96,8 +96,15 @@ PNR_EGRESS_UNITS ?= egress_time egress_remainder egress_commit egress_port egres
 PNR_EGRESS_NETLISTS := $(foreach unit,$(PNR_EGRESS_UNITS),$(PNR_BUILD)/$(unit)/synth/netlist.v)
 PNR_EGRESS_PROOFS := $(foreach unit,$(PNR_EGRESS_UNITS),$(PNR_BUILD)/$(unit)/eq.pass)
 
-# A unit with macros alone in a core sized by cell area leaves no room around them
-PNR_FLOW_VARS_egress_list_ram = CORE_UTILIZATION=20
+# The list RAM is two macros and about a hundred cells. Its core is sized for room
+# around the macros, which egress_list_ram_macros.tcl places with their pins inward.
+PNR_FLOW_VARS_egress_list_ram = CORE_UTILIZATION=20 \
+  MACRO_PLACEMENT_TCL=$(abspath pnr/egress_list_ram_macros.tcl)
+$(PNR_BUILD)/egress_list_ram/flow.done: pnr/egress_list_ram_macros.tcl
+
+# The remainder unit brings out all 24 client ports, 2,234 pins on 1,700 cells, so its
+# die is set by the pins and not by the cells
+PNR_FLOW_VARS_egress_remainder = CORE_UTILIZATION=10
 
 .PHONY: pnr-egress pnr-egress-report $(addprefix pnr-,$(PNR_EGRESS_UNITS))
 
