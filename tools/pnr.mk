@@ -45,3 +45,9 @@ pnr-tools-check:
 # register-file macro's library after the first
 PNR_GATE_EGRESS_SYNTH_CMD = TMPDIR=$${TMPDIR:-/tmp} $(PNR_SYNTH_CMD) \
   --lib $(PNR_LIB_DIR)/fakeregfile_128x64.lib
+
+# Egress units: the run table's register file is the 128-word macro, whose library
+# comes after the others like the 64-word one
+PNR_EGRESS_LIBS = $(PNR_LIBS) $(PNR_LIB_DIR)/fakeregfile_128x64.lib
+PNR_EGRESS_SYNTH_CMD = $(PNR_SYNTH_CMD) --lib $(PNR_LIB_DIR)/fakeregfile_128x64.lib
+PNR_EGRESS_REF_CMD = $(PNR_REF_CMD) --lib $(PNR_LIB_DIR)/fakeregfile_128x64.lib
