@@ -337,7 +337,10 @@ the fit check turns on.
 A frame fits when its duration plus FIT_MARGIN = 64 ns is at most its VC's window of a
 sample that is at most eight cycles older than the grant. The margin covers ordinary
 motion (at most 7 ns a sample) between that sample and the grant, so a granted frame
-never ends after its window. In DISABLED and IDLE modes there is no fit check.
+never ends after its window. In DISABLED and IDLE modes there is no fit check. A port
+holds grants in the first cycle of FIRST, RUNNING or SAFE_READY that follows SAFE_ANCHOR,
+DISABLED or IDLE, because the selector formed the fit flags of that cycle without the
+check.
 
 Eligibility, ranking and drops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -472,6 +472,18 @@ module dnd_egress_port
   assign fit_now  = mode inside {MODE_FIRST, MODE_RUNNING, MODE_SAFE_READY};
   assign fit_next = mode_next inside {MODE_FIRST, MODE_RUNNING, MODE_SAFE_READY};
 
+  // The selector's fit flags of the first cycle with the fit check were formed without it,
+  // so grants hold in that cycle
+  logic fit_first;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fit_first <= 1'b0;
+    end else begin
+      fit_first <= fit_next && !fit_now;
+    end
+  end
+
   dnd_egress_port_window #(
       .NUM_VCS(NUM_VCS)
   ) u_window (
@@ -526,7 +538,7 @@ module dnd_egress_port
   assign cfg.jump = jump_q;
 
   assign gate.gate = gate_q;
-  assign gate.grant_en = mode != MODE_SAFE_ANCHOR;
+  assign gate.grant_en = mode != MODE_SAFE_ANCHOR && !fit_first;
   assign gate.fit_en = fit_now;
   assign gate.drop_en = run_valid && mode inside {MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY}
       && drop_hold == '0;

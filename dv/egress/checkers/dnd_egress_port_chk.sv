@@ -107,7 +107,8 @@ module dnd_egress_port_chk
   else $error("port %0d: gate %b is not the current entry's %b", PORT_INDEX, gate, cur_mask);
 
   a_grant_anchor :
-  assert property (@(posedge clk) disable iff (rst) grant_en == (mode != MODE_SAFE_ANCHOR))
+  assert property (@(posedge clk) disable iff (rst) grant_en == (mode != MODE_SAFE_ANCHOR
+      && !(fit_en && !$past(fit_en))))
   else $error("port %0d: grant_en %b in mode %0d", PORT_INDEX, grant_en, mode);
 
   a_fit_mode :

@@ -938,6 +938,7 @@ package egress_port_model_pkg;
       logic [MASK_W-1:0] seen_gate;
       bit ok;
       bit flags_ok;
+      bit first_fit;
       bit fresh;
       i = log.at(c);
       if (c < check_from) return;
@@ -983,7 +984,10 @@ package egress_port_model_pkg;
                          h_entry[hi(c-2)]));
       end
 
-      // Grant, fit and drop enables
+      // Grant, fit and drop enables. Grants hold in the first cycle of the fit check.
+      first_fit = log.fit_en[i] && c > check_from && !log.fit_en[log.at(c - 1)];
+      if (first_fit && log.grant_en[i])
+        fail($sformatf("cycle %0d: grant_en high in the first cycle of the fit check", c));
       flags_ok = 1'b0;
       for (int jj = 2 * (c - SLACK); jj <= 2 * c + 1; jj++) begin
         port_mode_e m;
@@ -998,7 +1002,7 @@ package egress_port_model_pkg;
         want_fit = fit_mode(m);
         want_drop = m inside {MODE_RUNNING, MODE_SAFE_ANCHOR, MODE_SAFE_READY}
             && h_run[hi(j)] != null && !started(j - DROP_HOLD, j);
-        if (log.grant_en[i] == want_grant
+        if (log.grant_en[i] == (want_grant && !first_fit)
             && (m == MODE_SAFE_ANCHOR || log.fit_en[i] == want_fit)
             && log.drop_en[i] == want_drop)
           flags_ok = 1'b1;
