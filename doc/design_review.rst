@@ -129,8 +129,8 @@ Egress scheduler
 The egress scheduler's plan was reviewed the same way before its RTL was written, by a
 reviewer who had only the requirements and the plan. Rows E1 to E7 held for the plan and
 were fixed there. A reading of the RTL against the specification found row E8, a fault
-of the specification itself, which was fixed there and in the RTL. A test is given as
-suite/test of make test.
+of the specification itself, which was fixed there and in the RTL, and a later reading
+of the RTL found row E9, a fault of the RTL. A test is given as suite/test of make test.
 
 .. list-table::
    :header-rows: 1
@@ -205,3 +205,13 @@ suite/test of make test.
        after a list start, so that the new list's runs are in place.
      - egress_selector/drop_rule, egress_selector/drop_hold, the port testbench's hold
        checks, and the selector checker's drop-reason assertion
+   * - E9. In the first cycle after a port left SAFE_ANCHOR (or IDLE or DISABLED) for a
+       mode with the fit check, the selector ranked heads by fit flags formed in the cycle
+       before, without the check, so a frame wider than every window was granted into a
+       closed gate (seen in a resumption and in a swap straight from SAFE_ANCHOR).
+     - data corruption
+     - The port holds grant_en low in the first cycle of the fit check, so the first
+       grant uses flags formed with it. The specification says so under frame selection.
+     - egress_top/e9_safe_fit (SAFE_MASK opens a VC whose frames fit no window, four
+       jumps, no grant of it allowed), the port checker's a_grant_anchor and the port
+       model's enable checks

@@ -1184,6 +1184,7 @@ package dnd_egress_tb_pkg;
           longint wmin = FOREVER;
           longint wmax = -FOREVER;
           bit no_check = 0;
+          bit checked = 0;
           bit unknown = 0;
           longint d = duration(p, r.head_len[p][v], r.link_rate[p]);
           longint full = duration(p, MAX_FRAME_LEN, r.link_rate[p]);
@@ -1206,6 +1207,7 @@ package dnd_egress_tb_pkg;
             else if (low == NO_CHECK && high == NO_CHECK) no_check = 1;
             else if (low == NO_CHECK || high == NO_CHECK) unknown = 1;
             else begin
+              checked = 1;
               wmin = min2(wmin, low);
               wmax = max2(wmax, high);
             end
@@ -1214,9 +1216,11 @@ package dnd_egress_tb_pkg;
             r.maybe[p][v] = 1'b1;
             continue;
           end
+          // The port holds grants in the first cycle of the fit check, so a head is sure
+          // only while every window it may be judged by is without the check
           if (no_check) begin
             r.maybe[p][v] = 1'b1;
-            if (r.head_age[p][v] >= 1) r.sure[p][v] = 1'b1;
+            if (r.head_age[p][v] >= 1 && !checked) r.sure[p][v] = 1'b1;
             continue;
           end
           if (d + ((FIT_MARGIN_NS - SLACK_NS) << 8) <= (wmax << 8)) r.maybe[p][v] = 1'b1;
@@ -1234,8 +1238,11 @@ package dnd_egress_tb_pkg;
           r2.settled[p]) begin
         int w = r.grant_vc[p];
         rank_checks++;
+        // The ranking takes the frames in flight of the cycle it ranks for, so with four in
+        // flight no grant is eligible and a drop of lower rank may go
         for (int v = 0; v < num_vcs; v++) begin
-          bit held = r.sure[p][v] & r1.sure[p][v] & r2.sure[p][v];
+          bit held = r.sure[p][v] & r1.sure[p][v] & r2.sure[p][v] &
+              (r.inflight[p] < INFLIGHT_DEPTH);
           bit dropping = r.must_drop[p][v] & r1.must_drop[p][v] & r2.must_drop[p][v];
           if ((held || dropping) && prio(p, v) > prio(p, w))
             error($sformatf("cycle %0d: port %0d %s of VC %0d (priority %0d) while VC %0d (priority %0d) is %s",

@@ -713,6 +713,45 @@ task automatic test_reg_access();
   end_test(5);
 endtask
 
+// E9: SAFE_MASK opens VC 0, which every list entry keeps closed, and its 64-byte frames take
+// 3,064 ns at an overhead of 3,000 ns. No window in SAFE_READY or of the 2,000 ns list is as
+// wide as that plus the fit margin, so VC 0 must never be granted, in particular not in the
+// first cycles after the port leaves SAFE_ANCHOR.
+int e9_vc0_grants = 0;
+bit e9_counting = 1'b0;
+
+always @(posedge clk) begin
+  if (e9_counting && grant_valid[0] && !grant_drop[0] && grant_vc[0] == 0) e9_vc0_grants++;
+end
+
+task automatic test_e9_safe_fit();
+  initial_reset();
+  clock_time.set_time(60, 500_000_000);
+  run(16);
+  port_setup(0, 32'h0000_0000, 8'h01, 3000, 256, 256, 256, 256);
+  enable_port(0);
+  two_entry_list(2000, 0, 8'h02, 8'h02);
+  write_list(0);
+  commit_at(0, clock_time.now_abs() + 10 * US);
+  run_us(20);
+  e9_counting = 1'b1;
+  traffic[0].load[0] = 1000;
+  traffic[0].min_len[0] = 64;
+  traffic[0].max_len[0] = 64;
+  traffic[0].depth[0] = 4;
+  traffic[0].stopped = 0;
+  run_us(5);
+  for (int jump = 0; jump < 4; jump++) begin
+    clock_time.lose(300 + 37 * jump);
+    run_us(10);
+  end
+  if (e9_vc0_grants != 0)
+    tb_error($sformatf("VC 0 granted %0d times, and none of its frames fits any window",
+                       e9_vc0_grants));
+  need_grants = 0;
+  end_test();
+endtask
+
 // Test selection
 
 initial begin
@@ -741,6 +780,7 @@ initial begin
     "e5_jump_anchor": test_e5_jump_anchor();
     "e6_short_entries": test_e6_short_entries();
     "e7_retry_overruns": test_e7_retry_overruns();
+    "e9_safe_fit": test_e9_safe_fit();
     default: begin
       $error("unknown test %s", test_name);
       $display("TEST FAILED");
