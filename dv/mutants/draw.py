@@ -127,11 +127,19 @@ def main():
 
     files = [line.strip() for line in (ROOT / args.filelist).read_text().splitlines()
              if line.strip()]
-    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
-    taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
-    next_id = len(existing) + 1
+    existing = [row.split("\t") for row in TABLE.read_text().splitlines()[1:] if row.strip()] \
+        if TABLE.exists() else []
+    # A line counts as taken by its number and by its text, because lines move as the RTL
+    # changes. Ids are never reused: a row that left the table keeps its id.
+    taken = {(row[2], row[3]) for row in existing}
+    taken_text = {(row[2], row[5]) for row in existing}
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
 
-    pool = [row for row in candidates(files) if (row[1], str(row[2])) not in taken]
+    def free(row):
+        text = (ROOT / row[1]).read_text().splitlines()[row[2] - 1].strip()
+        return (row[1], str(row[2])) not in taken and (row[1], text) not in taken_text
+
+    pool = [row for row in candidates(files) if free(row)]
     drawn = []
     for kind in ("control", "data"):
         picked = [row for row in shuffled([r for r in pool if r[3] == kind], args.seed)]
