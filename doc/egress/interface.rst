@@ -549,6 +549,55 @@ and is high in the cycle after any port has a bit of IRQ_STATUS & IRQ_ENABLE set
 
 The C header sw/dnd_egress_regs.h holds the same offsets and fields.
 
+List window
+~~~~~~~~~~~
+
+Each port has its own list RAM. It holds both banks, two entries to a word, and serves
+one read a cycle, to the port engine first, then to the commit pass, then to the bus. A
+bus access to a list entry therefore waits while the engine or a commit pass of the same
+port reads, and their reads are limited as follows:
+
+* The port engine reads at most one word for each entry that its running list starts,
+  and at most two for a pending fetch or a swap. An entry lasts at least 32 ns, which is
+  19 cycles of the time bus at 600 MHz and still 16 when Dornoch-DPLL steps the time by
+  up to 5 ns within it, so the engine's entry reads are at least 16 cycles apart.
+* A commit pass of a list of N entries reads each word that holds one of them at most
+  twice, once forward for the effective list and once back for the run table. That is
+  at most R = 2·⌈N/2⌉ reads, 64 at the shipped LIST_DEPTH.
+
+With the RAM free, a list access takes at most 8 cycles from its handshake (AR, or the
+later of AW and W) to rvalid or bvalid, and this includes one cycle behind a list access
+of the other direction. Adding two reads for one pending fetch or swap, the R reads of a
+commit pass of the port that the wait overlaps (0 if there is none) and one entry read
+in every 16 cycles, a list read or write completes within
+
+   T = 10 + R + ⌈(10 + R) / 15⌉ cycles
+
+of its handshake, with no jump in the wait. A write refused with SLVERR is held to the
+same bound. A jump in the wait adds two cycles for each anchor or resumption it causes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - commit pass in the wait
+     - R
+     - T (cycles)
+   * - none
+     - 0
+     - 11
+   * - N = 1 or 2
+     - 2
+     - 13
+   * - N = 3 or 4
+     - 4
+     - 15
+   * - N = 16
+     - 16
+     - 28
+   * - N = 64
+     - 64
+     - 79
+
 Reset
 -----
 
@@ -608,3 +657,6 @@ Targets
    * - schedule change
      - the swap exactly at the first pending-grid start at or after the change time,
        also with all ports changing at one change time
+   * - list window access
+     - rvalid or bvalid within T = 10 + R + ⌈(10 + R) / 15⌉ cycles of the handshake (79 at
+       most in the shipped build)
