@@ -210,4 +210,161 @@ module egress_axi_master #(
     rready  <= 1'b1;
   endtask
 
+  // Streams of back-to-back requests. Each channel shows its next beat in the cycle after
+  // the handshake of the one before, and bready and rready stay high from the start, so
+  // every response meets a ready that has been high for cycles. The response threads check
+  // the AXI4-Lite order: a read response only after its own AR handshake, a write response
+  // only after both its AW and W handshakes, and nothing beyond the requests made.
+  int          stream_read_addr [$];
+  logic [31:0] stream_read_data [$];
+  logic [ 1:0] stream_read_resp [$];
+  longint      stream_ar_cycle  [$];
+  longint      stream_r_cycle   [$];
+
+  int          stream_write_addr[$];
+  logic [31:0] stream_write_data[$];
+  logic [ 3:0] stream_write_strb[$];
+  logic [ 1:0] stream_write_resp[$];
+  longint      stream_aw_cycle  [$];
+  longint      stream_w_cycle   [$];
+  longint      stream_b_cycle   [$];
+
+  int          stream_errors = 0;
+  bit          stream_open = 1'b0;
+
+  function automatic void stream_error(string text);
+    stream_errors++;
+    $error("cycle %0d: AXI stream: %s", cycle, text);
+  endfunction
+
+  task automatic stream_ar();
+    foreach (stream_read_addr[i]) begin
+      int waited = 0;
+      arvalid <= 1'b1;
+      araddr  <= ADDR_W'(stream_read_addr[i]);
+      arprot  <= 3'(i);
+      do begin
+        @(posedge clk);
+        if (++waited > RESPONSE_LIMIT) $fatal(1, "AXI stream read %0d not accepted", i);
+      end while (!arready);
+      stream_ar_cycle.push_back(cycle);
+    end
+    arvalid <= 1'b0;
+  endtask
+
+  task automatic stream_r();
+    int waited = 0;
+    while (stream_r_cycle.size() < stream_read_addr.size()) begin
+      int index = stream_r_cycle.size();
+      @(posedge clk);
+      if (rvalid && !rready) stream_error("rready low in a read stream");
+      if (rvalid && rready) begin
+        if (index >= stream_ar_cycle.size() || stream_ar_cycle[index] >= cycle) begin
+          stream_error($sformatf("read response %0d before its AR handshake", index));
+        end
+        stream_read_data.push_back(rdata);
+        stream_read_resp.push_back(rresp);
+        stream_r_cycle.push_back(cycle);
+        waited = 0;
+      end
+      if (++waited > RESPONSE_LIMIT) $fatal(1, "AXI stream read %0d got no data", index);
+    end
+  endtask
+
+  task automatic stream_aw();
+    foreach (stream_write_addr[i]) begin
+      int waited = 0;
+      awvalid <= 1'b1;
+      awaddr  <= ADDR_W'(stream_write_addr[i]);
+      awprot  <= 3'(7 - i % 8);
+      do begin
+        @(posedge clk);
+        if (++waited > RESPONSE_LIMIT) $fatal(1, "AXI stream write address %0d not accepted", i);
+      end while (!awready);
+      stream_aw_cycle.push_back(cycle);
+    end
+    awvalid <= 1'b0;
+  endtask
+
+  task automatic stream_w();
+    foreach (stream_write_data[i]) begin
+      int waited = 0;
+      wvalid <= 1'b1;
+      wdata  <= stream_write_data[i];
+      wstrb  <= stream_write_strb[i];
+      do begin
+        @(posedge clk);
+        if (++waited > RESPONSE_LIMIT) $fatal(1, "AXI stream write data %0d not accepted", i);
+      end while (!wready);
+      stream_w_cycle.push_back(cycle);
+    end
+    wvalid <= 1'b0;
+  endtask
+
+  task automatic stream_b();
+    int waited = 0;
+    while (stream_b_cycle.size() < stream_write_addr.size()) begin
+      int index = stream_b_cycle.size();
+      @(posedge clk);
+      if (bvalid && !bready) stream_error("bready low in a write stream");
+      if (bvalid && bready) begin
+        if (index >= stream_aw_cycle.size() || stream_aw_cycle[index] >= cycle
+            || index >= stream_w_cycle.size() || stream_w_cycle[index] >= cycle) begin
+          stream_error($sformatf("write response %0d before its AW and W handshakes", index));
+        end
+        stream_write_resp.push_back(bresp);
+        stream_b_cycle.push_back(cycle);
+        waited = 0;
+      end
+      if (++waited > RESPONSE_LIMIT) $fatal(1, "AXI stream write %0d got no response", index);
+    end
+  endtask
+
+  // A response with no request open, outside the streams' own counting
+  always @(posedge clk) begin
+    // The stream's own thread may take the last response at this same edge
+    if (stream_open && rvalid && stream_r_cycle.size() >= stream_read_addr.size()
+        && (stream_r_cycle.size() == 0 || stream_r_cycle[$] != cycle)) begin
+      stream_error("read response with no read open");
+    end
+    if (stream_open && bvalid && stream_b_cycle.size() >= stream_write_addr.size()
+        && (stream_b_cycle.size() == 0 || stream_b_cycle[$] != cycle)) begin
+      stream_error("write response with no write open");
+    end
+  end
+
+  // Runs the queued reads and writes at once, then watches quiet_cycles more for a stray
+  // response. The caller fills stream_read_addr, stream_write_addr, stream_write_data and
+  // stream_write_strb.
+  task automatic stream(input int quiet_cycles = 16);
+    stream_read_data.delete();
+    stream_read_resp.delete();
+    stream_ar_cycle.delete();
+    stream_r_cycle.delete();
+    stream_write_resp.delete();
+    stream_aw_cycle.delete();
+    stream_w_cycle.delete();
+    stream_b_cycle.delete();
+    if (stream_write_data.size() != stream_write_addr.size()
+        || stream_write_strb.size() != stream_write_addr.size()) begin
+      $fatal(1, "AXI stream: %0d write addresses, %0d data and %0d strobes", stream_write_addr.size(),
+             stream_write_data.size(), stream_write_strb.size());
+    end
+    bready <= 1'b1;
+    rready <= 1'b1;
+    @(posedge clk);
+    stream_open = 1'b1;
+    fork
+      stream_ar();
+      stream_r();
+      stream_aw();
+      stream_w();
+      stream_b();
+    join
+    repeat (quiet_cycles) @(posedge clk);
+    stream_open = 1'b0;
+    reads += stream_read_addr.size();
+    writes += stream_write_addr.size();
+  endtask
+
 endmodule

@@ -1346,6 +1346,7 @@ initial begin
            LIST_DEPTH);
   case (name)
     "reset_values": test_reset_values();
+    "axi_back_to_back": test_axi_back_to_back();
     "id_sizes": test_id_sizes();
     "ro_unmapped": test_ro_unmapped();
     "byte_strobes": test_byte_strobes();
