@@ -562,8 +562,11 @@ port reads, and their reads are limited as follows:
   19 cycles of the time bus at 600 MHz and still 16 when Dornoch-DPLL steps the time by
   up to 5 ns within it, so the engine's entry reads are at least 16 cycles apart.
 * A commit pass of a list of N entries reads each word that holds one of them at most
-  twice, once forward for the effective list and once back for the run table. That is
-  at most R = 2·⌈N/2⌉ reads, 64 at the shipped LIST_DEPTH.
+  three times: once forward for the effective list, then twice back, because a run that
+  reaches the last entry goes on in entry 0, so the first backward sweep finds the runs
+  across the cycle end and the second writes the run table. That is at most
+  R = 3·⌈N/2⌉ reads, 96 at the shipped LIST_DEPTH, and at about two cycles a read it is
+  the 200 cycles of the commit pass.
 
 With the RAM free, a list access takes at most 8 cycles from its handshake (AR, or the
 later of AW and W) to rvalid or bvalid, and this includes one cycle behind a list access
@@ -586,17 +589,17 @@ same bound. A jump in the wait adds two cycles for each anchor or resumption it 
      - 0
      - 11
    * - N = 1 or 2
-     - 2
-     - 13
+     - 3
+     - 14
    * - N = 3 or 4
-     - 4
-     - 15
+     - 6
+     - 18
    * - N = 16
-     - 16
-     - 28
+     - 24
+     - 37
    * - N = 64
-     - 64
-     - 79
+     - 96
+     - 114
 
 Reset
 -----
@@ -658,5 +661,5 @@ Targets
      - the swap exactly at the first pending-grid start at or after the change time,
        also with all ports changing at one change time
    * - list window access
-     - rvalid or bvalid within T = 10 + R + ⌈(10 + R) / 15⌉ cycles of the handshake (79 at
+     - rvalid or bvalid within T = 10 + R + ⌈(10 + R) / 15⌉ cycles of the handshake (114 at
        most in the shipped build)
