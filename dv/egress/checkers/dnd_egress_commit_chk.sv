@@ -227,6 +227,50 @@ module dnd_egress_commit_chk
     end
   end
 
+  // Pass reads: each word that holds one of the list's N entries at most three times, and
+  // no other word, so at most 3 * ceil(N / 2) reads a commit
+  localparam int WORDS = LIST_DEPTH / 2;
+
+  logic [1:0] word_reads[WORDS];
+  int         pass_reads;
+  logic       word_in_list;
+  logic       word_spent;
+
+  always_ff @(posedge clk) begin
+    if (rst || (commit_req && enable)) begin
+      foreach (word_reads[w]) word_reads[w] <= '0;
+      pass_reads <= 0;
+    end else if (list_req && list_gnt) begin
+      if (word_reads[list_addr[INDEX_W-2:0]] != 2'd3) begin
+        word_reads[list_addr[INDEX_W-2:0]] <= word_reads[list_addr[INDEX_W-2:0]] + 2'd1;
+      end
+      pass_reads <= pass_reads + 1;
+    end
+  end
+
+  assign word_in_list = int'(list_addr[INDEX_W-2:0]) < (int'(param.length) + 1) / 2;
+  assign word_spent   = word_reads[list_addr[INDEX_W-2:0]] == 2'd3;
+
+  a_pass_read_count :
+  assert property (@(posedge clk) disable iff (rst)
+      list_req && list_gnt |-> word_in_list && !word_spent)
+  else
+    $error(
+        "commit: pass read %0d of word %0d, a list of %0d entries (%0d reads so far)",
+        $sampled(
+            word_reads[list_addr[INDEX_W-2:0]]
+        ) + 1,
+        $sampled(
+            list_addr[INDEX_W-2:0]
+        ),
+        $sampled(
+            param.length
+        ),
+        $sampled(
+            pass_reads
+        )
+    );
+
   // Rows written in this commit
   logic [LIST_DEPTH-1:0] written;
 
