@@ -148,4 +148,27 @@ module dnd_egress_tb_axi #(
     writes++;
   endtask
 
+  // Read with the cycles of its AR handshake and of rvalid, numbered as in write
+  task automatic read_timed(input int address, output logic [31:0] data, output logic [1:0] resp,
+                            output longint taken, output longint answered);
+    int waited = 0;
+    arvalid <= 1'b1;
+    araddr  <= ADDR_W'(address);
+    arprot  <= 3'b000;
+    do begin
+      @(posedge clk);
+      if (++waited > RESPONSE_LIMIT) $fatal(1, "AXI read of 0x%04x not accepted", address);
+    end while (!arready);
+    taken = cycle;
+    arvalid <= 1'b0;
+    do begin
+      @(posedge clk);
+      if (++waited > RESPONSE_LIMIT) $fatal(1, "AXI read of 0x%04x got no data", address);
+    end while (!rvalid);
+    answered = cycle;
+    data = rdata;
+    resp = rresp;
+    reads++;
+  endtask
+
 endmodule

@@ -720,6 +720,7 @@ initial begin
   $display("test %s, %0d ports, %0d VCs, list depth %0d", test_name, NUM_PORTS, NUM_VCS, LIST_DEPTH);
   case (test_name)
     "random_traffic": test_random_traffic();
+    "list_wait_bound": test_list_wait_bound();
     "link_backpressure": test_link_backpressure();
     "retry_overruns": test_retry_overruns();
     "lane_loss": test_lane_loss();
