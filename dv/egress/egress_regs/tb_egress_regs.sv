@@ -189,7 +189,7 @@ module tb_egress_regs #(
 
   always @(negedge clk) irq_ring[cycle%64] = irq;
 
-  `include "egress_regs_stream_tests.svh"
   `include "egress_regs_tests.svh"
+  `include "egress_regs_stream_tests.svh"
 
 endmodule
