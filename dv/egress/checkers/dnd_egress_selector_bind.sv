@@ -7,6 +7,7 @@ bind dnd_egress_selector dnd_egress_selector_chk #(
     .head_valid    (head_valid),
     .head_len      (head_len),
     .next_valid    (next_valid),
+    .next_len      (next_len),
     .grant_valid   (grant_valid),
     .grant_vc      (grant_vc),
     .grant_drop    (grant_drop),

@@ -13,6 +13,7 @@ module dnd_egress_selector_chk
     input logic [    NUM_VCS-1:0]                  head_valid,
     input logic [    NUM_VCS-1:0][FRAME_LEN_W-1:0] head_len,
     input logic [    NUM_VCS-1:0]                  next_valid,
+    input logic [    NUM_VCS-1:0][FRAME_LEN_W-1:0] next_len,
     input logic                                    grant_valid,
     input logic [       VC_W-1:0]                  grant_vc,
     input logic                                    grant_drop,
@@ -349,6 +350,81 @@ module dnd_egress_selector_chk
   assert property (@(posedge clk) disable iff (rst)
       (grant_valid && calm) |-> (steady & outranks) == '0)
   else $error("selector: VC %0d taken ahead of VCs %b", grant_vc, steady & outranks);
+
+  // Progress: the VC ranked first in the cycle before goes as soon as it can. The ranking
+  // uses the exact fit rule, the window of two cycles before the grant and a frame's own
+  // duration once it has been in place for five cycles at one rate.
+  logic               rank_valid;
+  logic [INDEX_W-1:0] rank_vc;
+  logic               rank_drop;
+  logic               rank_valid_q;
+  logic [INDEX_W-1:0] rank_vc_q;
+  logic               rank_drop_q;
+  logic               top_can_go;
+  logic               faults_quiet;
+
+  always_comb begin
+    int                            count_next;
+    logic [           INDEX_W-1:0] last_next;
+    logic [PRIORITY_W+INDEX_W-1:0] best;
+    count_next = count_m - int'(pop_m) + int'(grant_valid && !grant_drop);
+    last_next = grant_valid ? INDEX_W'(grant_vc) : last_taken;
+    rank_valid = 1'b0;
+    rank_vc = '0;
+    rank_drop = 1'b0;
+    best = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      logic                            taken_now;
+      logic                            frame_valid;
+      logic                            own;
+      logic                            due;
+      logic                            contender;
+      longint                          frame_duration;
+      logic   [PRIORITY_W+INDEX_W-1:0] key;
+      taken_now = grant_valid && int'(grant_vc) == v;
+      frame_valid = taken_now ? next_valid[v] : head_valid[v];
+      own = ((taken_now ? age_next[v] : age_head[v]) >= 4) && (rate_q[0] == link_rate) &&
+          (rate_q[1] == link_rate) && (rate_q[2] == link_rate);
+      frame_duration =
+          duration(int'(taken_now ? next_len[v] : head_len[v]), byte_time_now, overhead);
+      due = own && (longest[v] != '0) && (longest[v] != RUN_SAT) &&
+          (frame_duration > (longint'(longest[v]) << (run_shift + 8)));
+      contender = (drop_en && frame_valid && due) || (grant_en && gate_mask[v] && frame_valid &&
+          (!fit_en_q || fits(own ? frame_duration : worst_duration, window_q[v])) &&
+          (count_next < INFLIGHT_DEPTH));
+      key = {vc_priority[v], INDEX_W'(last_next - INDEX_W'(v))};
+      if (contender && (!rank_valid || key > best)) begin
+        rank_valid = 1'b1;
+        rank_vc = INDEX_W'(v);
+        rank_drop = drop_en && frame_valid && due;
+        best = key;
+      end
+    end
+    faults_quiet = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (fault_quiet[v] < 6) faults_quiet = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rank_valid_q <= rank_valid && !rst;
+    rank_vc_q    <= rank_vc;
+    rank_drop_q  <= rank_drop;
+  end
+
+  assign top_can_go = rank_valid_q && head_valid[rank_vc_q] && rate_steady2 && (rank_drop_q ?
+      drop_en : grant_en && gate_mask[rank_vc_q] && link_ready && (count_m < INFLIGHT_DEPTH));
+
+  a_top_goes :
+  assert property (@(posedge clk) disable iff (rst)
+      ((warm >= 6) && (quiet >= 4) && !settings_changed && faults_quiet && top_can_go) |->
+          grant_valid && (int'(grant_vc) == int'(rank_vc_q)) && (grant_drop == rank_drop_q))
+  else
+    $error(
+        "selector: VC %0d ranked first and free to go, but %s",
+        rank_vc_q,
+        grant_valid ? "another went" : "nothing went"
+    );
 
   // Faults of the neighbours
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
