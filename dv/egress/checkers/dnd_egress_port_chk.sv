@@ -29,6 +29,14 @@ module dnd_egress_port_chk
     input logic run_valid,
     input logic run_bank,
 
+    // Stage-3 sample, and the pending grid and change time it is compared with
+    input logic     [NS_W-1:0] sample_ns,
+    input logic                ordinary,
+    input sec_cmp_t            seconds,
+    input logic     [NS_W-1:0] pend_cycle,
+    input logic     [NS_W-1:0] pend_phase,
+    input logic     [NS_W-1:0] change_ns,
+
     // Decisions in stage 3
     input logic jump,
     input logic swap,
@@ -127,6 +135,59 @@ module dnd_egress_port_chk
   a_jump_pulse :
   assert property (@(posedge clk) disable iff (rst) jump_pulse |=> !jump_pulse)
   else $error("port %0d: jump pulse longer than a cycle", PORT_INDEX);
+
+  // A swap comes at the first ordinary sample at or past a start of the pending grid, with
+  // that start at or after the change time. The start lies in the sample's second, or in
+  // the second before when the sample's ns have wrapped past it.
+  longint            place_now;
+  longint            place_before;
+  longint            start_ns;
+  logic   [NS_W-1:0] sample_ns_q;
+  logic              ordinary_q;
+  logic              start_due;
+
+  always_ff @(posedge clk) begin
+    sample_ns_q <= sample_ns;
+    ordinary_q  <= ordinary;
+  end
+
+  function automatic longint grid_place(input logic [NS_W-1:0] ns, input logic [NS_W-1:0] phase,
+                                        input logic [NS_W-1:0] cycle);
+    return (cycle == '0) ? 0 :
+        (longint'(ns) - longint'(phase) + longint'(NS_PER_SEC)) % longint'(cycle);
+  endfunction
+
+  always_comb begin
+    place_now = grid_place(sample_ns, pend_phase, pend_cycle);
+    place_before = grid_place(sample_ns_q, pend_phase, pend_cycle);
+    start_ns = (longint'(sample_ns) - place_now + longint'(NS_PER_SEC)) % longint'(NS_PER_SEC);
+    if (longint'(sample_ns) < place_now) begin
+      start_due = seconds.gt1 || (seconds.eq1 && start_ns >= longint'(change_ns));
+    end else begin
+      start_due = seconds.gt0 || (seconds.eq0 && start_ns >= longint'(change_ns));
+    end
+  end
+
+  a_swap_on_grid :
+  assert property (@(posedge clk) disable iff (rst)
+      swap |-> ordinary && ordinary_q && (place_now <= ADVANCE_MAX) && (place_before > ADVANCE_MAX))
+  else
+    $error(
+        "port %0d: swap at %0d ns, %0d ns past the pending grid, the sample before %0d ns past",
+        PORT_INDEX,
+        sample_ns,
+        place_now,
+        place_before
+    );
+
+  a_swap_change_time :
+  assert property (@(posedge clk) disable iff (rst) swap |-> start_due)
+  else
+    $error("port %0d: swap at a grid start of %0d ns before the change time", PORT_INDEX, start_ns);
+
+  a_swap_once :
+  assert property (@(posedge clk) disable iff (rst) swap |=> !pending)
+  else $error("port %0d: still pending after its swap", PORT_INDEX);
 
   // Watches
   a_load_not_jump :
