@@ -47,7 +47,9 @@ times out or whose covers are not all reached. A task is given 900 s.
      - smtbmc bitwuzla
      - k-induction, depth 12 (progress) and 4 (prove)
 
-The run times are listed under Results below.
+The run times are listed under Results below. The egress scheduler's four jobs
+(egress_gate, egress_grant, egress_progress and egress_swap) run in the same ``make
+formal`` and are described in doc/egress/formal.rst.
 
 Inputs and assumptions
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -224,7 +226,7 @@ Results
 
 The figures below were measured by formal/run_formal.py, the script that ``make
 formal`` calls, with one task at a time (--jobs 1) on a machine shared with other work.
-The whole run took about 7 minutes of wall clock.
+The whole run of these four jobs took about 7 minutes of wall clock.
 
 .. list-table::
    :header-rows: 1
