@@ -204,21 +204,29 @@ module egress_swap_harness
 
   // A commit locks the edit bank's parameters and the change time from its COMMIT write
   // until it is refused, cancelled or swapped in. Its check takes at least LOCK_MIN cycles,
-  // and a passed check starts the pending change once.
+  // and a passed check starts the pending change once. A swap seen at the write or in the
+  // cycle after it belongs to the commit before, as in the register block, and keeps the
+  // new commit's lock.
   localparam int LOCK_MIN = 4;
 
   logic       locked;
   logic       passed;
   logic [2:0] lock_age;
+  logic       commit_write_q;
+  logic       swapped_in;
+
+  assign swapped_in = cfg.swap && !commit_write && !commit_write_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      locked   <= 1'b0;
-      passed   <= 1'b0;
-      lock_age <= '0;
+      locked         <= 1'b0;
+      passed         <= 1'b0;
+      lock_age       <= '0;
+      commit_write_q <= 1'b0;
     end else begin
-      locked   <= enable && !cfg.swap && (commit_write || (locked && !cancel_req && !refuse));
-      passed   <= !commit_write && (passed || pending_start);
+      locked <= enable && (commit_write || (locked && !cancel_req && !refuse && !swapped_in));
+      passed <= !commit_write && (passed || pending_start);
+      commit_write_q <= commit_write;
       lock_age <= commit_write ? '0 : (lock_age == '1 ? lock_age : lock_age + 3'd1);
     end
   end
@@ -427,6 +435,7 @@ module egress_swap_harness
       assert (!dut.pend_on || dut.pending);
       assert (!dut.pending || (locked && passed));
       assert (pend_busy == (grid_state == WAIT));
+      assert (!dut.u_pend_grid.dropped || grid_state == WAIT);
       if (pend_busy) assert (pend_dividend == dut.u_pend_grid.dividend);
 
       if (dut.pend_on) begin
