@@ -23,8 +23,6 @@ bind dnd_egress_port dnd_egress_port_chk #(
     .pending_start    (commit.pending_start),
     .run_valid        (run_valid),
     .run_bank         (run_bank),
-    .sample_ns        (ns_late),
-    .ordinary         (ordinary),
     .seconds          (seconds),
     .pend_cycle       (pend_param.cycle),
     .pend_phase       (pend_param.phase),

@@ -32,9 +32,7 @@ module dnd_egress_port_chk
     input logic run_valid,
     input logic run_bank,
 
-    // Stage-3 sample, and the pending grid and change time it is compared with
-    input logic     [NS_W-1:0] sample_ns,
-    input logic                ordinary,
+    // Seconds of the stage-3 sample, and the pending grid and change time it is compared with
     input sec_cmp_t            seconds,
     input logic     [NS_W-1:0] pend_cycle,
     input logic     [NS_W-1:0] pend_phase,
@@ -188,13 +186,13 @@ module dnd_egress_port_chk
   longint            place_now;
   longint            place_before;
   longint            start_ns;
-  logic   [NS_W-1:0] sample_ns_q;
+  logic   [NS_W-1:0] ns_late_q;
   logic              ordinary_q;
   logic              start_due;
 
   always_ff @(posedge clk) begin
-    sample_ns_q <= sample_ns;
-    ordinary_q  <= ordinary;
+    ns_late_q  <= ns_late;
+    ordinary_q <= ordinary;
   end
 
   function automatic longint grid_place(input logic [NS_W-1:0] ns, input logic [NS_W-1:0] phase,
@@ -204,10 +202,10 @@ module dnd_egress_port_chk
   endfunction
 
   always_comb begin
-    place_now = grid_place(sample_ns, pend_phase, pend_cycle);
-    place_before = grid_place(sample_ns_q, pend_phase, pend_cycle);
-    start_ns = (longint'(sample_ns) - place_now + longint'(NS_PER_SEC)) % longint'(NS_PER_SEC);
-    if (longint'(sample_ns) < place_now) begin
+    place_now = grid_place(ns_late, pend_phase, pend_cycle);
+    place_before = grid_place(ns_late_q, pend_phase, pend_cycle);
+    start_ns = (longint'(ns_late) - place_now + longint'(NS_PER_SEC)) % longint'(NS_PER_SEC);
+    if (longint'(ns_late) < place_now) begin
       start_due = seconds.gt1 || (seconds.eq1 && start_ns >= longint'(change_ns));
     end else begin
       start_due = seconds.gt0 || (seconds.eq0 && start_ns >= longint'(change_ns));
@@ -221,7 +219,7 @@ module dnd_egress_port_chk
     $error(
         "port %0d: swap at %0d ns, %0d ns past the pending grid, the sample before %0d ns past",
         PORT_INDEX,
-        sample_ns,
+        ns_late,
         place_now,
         place_before
     );
