@@ -429,7 +429,8 @@ module dnd_egress_selector_chk
       frame_duration =
           duration(int'(taken_now ? next_len[v] : head_len[v]), byte_time_now, overhead);
       due = own && (longest[v] != '0) && (longest[v] != RUN_SAT) &&
-          (frame_duration > (longint'(longest[v]) << (run_shift + 8)));
+          (frame_duration + 256 * longint'(FIT_MARGIN_NS + DROP_LAG_NS) +
+           (longint'(256) << run_shift) > (longint'(longest[v]) << (run_shift + 8)));
       contender = (drop_en && frame_valid && due) || (grant_en && gate_mask[v] && frame_valid &&
           (!fit_en_q || fits(own ? frame_duration : worst_duration, window_q[v])) &&
           (count_next < INFLIGHT_DEPTH));
@@ -465,6 +466,19 @@ module dnd_egress_selector_chk
         "selector: VC %0d ranked first and free to go, but %s",
         rank_vc_q,
         grant_valid ? "another went" : "nothing went"
+    );
+
+  a_top_only :
+  assert property (@(posedge clk) disable iff (rst)
+      ((warm >= 6) && (quiet >= 4) && !settings_changed && faults_quiet && grant_valid) |->
+          top_can_go && (int'(grant_vc) == int'(rank_vc_q)) && (grant_drop == rank_drop_q))
+  else
+    $error(
+        "selector: VC %0d %s, but VC %0d ranked first%s",
+        grant_vc,
+        grant_drop ? "dropped" : "granted",
+        rank_vc_q,
+        rank_valid_q ? "" : " and none was eligible"
     );
 
   // Faults of the neighbours
