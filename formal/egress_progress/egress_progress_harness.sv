@@ -35,7 +35,7 @@ module egress_progress_harness
   localparam int QUIET_W = 3;
   localparam int TIME_W = 28;
   localparam int RUN_NS_W = RUN_W + (1 << RUN_SHIFT_W) - 1;
-  localparam int PRODUCT_W = FRAME_LEN_W + BYTE_TIME_W;
+  localparam int PRODUCT_W = FRAME_LEN_W + BYTE_TIME_W + 1;
 
   dnd_egress_gate_if #(.NUM_VCS(VCS)) gate ();
   dnd_egress_sel_cfg_if #(.NUM_VCS(VCS)) cfg ();
@@ -228,9 +228,8 @@ module egress_progress_harness
       && run_quiet >= QUIET_W'(3) && longest == longest_q && run_shift == run_shift_q;
 
   // Durations in 1/256 ns. The fit check of a grant in cycle g uses the window of g - 2,
-  // and a frame's own duration only if it has been in place since g - 4. We take that
-  // duration from the frame's length and byte time in g - 4, which under the settled
-  // settings are those of every cycle up to g, so the solver shares the selector's product.
+  // and a frame's own duration only if it has been in place since g - 4. Under the settled
+  // settings the length and byte time of g - 4 are those of every cycle up to g.
   logic [VCS-1:0][WINDOW_W-1:0] window_q;
   logic                         fit_en_q;
 
@@ -239,21 +238,53 @@ module egress_progress_harness
     fit_en_q <= fit_en;
   end
 
+  // The selector registers the lengths and the byte time a cycle before it multiplies them.
+  // We assert that those registers hold the lengths of the frames at the head and second
+  // place and the byte time of the link rate, all of the cycle before, and then multiply
+  // the same registers, so that the solver shares the selector's multiplier instead of
+  // proving two multipliers equal.
+  logic                                    rst_q;
+  logic [        VCS-1:0][FRAME_LEN_W-1:0] head_len_seen;
+  logic [        VCS-1:0][FRAME_LEN_W-1:0] next_len_seen;
+  logic [BYTE_TIME_W-1:0]                  byte_time_seen;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst;
+    for (int v = 0; v < VCS; v++) begin
+      head_len_seen[v] <= taken[v] ? next_len[v] : head_len[v];
+    end
+    next_len_seen  <= next_len;
+    byte_time_seen <= byte_time[link_rate];
+  end
+
   logic [VCS-1:0][PRODUCT_W-1:0]                head_product;
   logic [VCS-1:0][PRODUCT_W-1:0]                next_product;
-  logic [    2:0][      VCS-1:0][PRODUCT_W-1:0] head_product_q;
-  logic [    2:0][      VCS-1:0][PRODUCT_W-1:0] next_product_q;
-  logic [    2:0][      VCS-1:0]                taken_history;
+  logic [    1:0][      VCS-1:0][PRODUCT_W-1:0] head_product_q;
+  logic [    1:0][      VCS-1:0][PRODUCT_W-1:0] next_product_q;
+  logic [    1:0][      VCS-1:0]                taken_history;
 
   for (genvar v = 0; v < VCS; v++) begin : g_product
-    assign head_product[v] = PRODUCT_W'(head_len[v]) * PRODUCT_W'(cfg.byte_time[link_rate]);
-    assign next_product[v] = PRODUCT_W'(next_len[v]) * PRODUCT_W'(cfg.byte_time[link_rate]);
+    always_comb begin
+      if (started && !rst_q) begin
+        assert (dut.g_vc[v].u_duration.head_len_q == head_len_seen[v]);
+        assert (dut.g_vc[v].u_duration.next_len_q == next_len_seen[v]);
+      end
+    end
+
+    assign head_product[v] = PRODUCT_W'(dut.g_vc[v].u_duration.head_len_q)
+        * PRODUCT_W'(dut.byte_time_q);
+    assign next_product[v] = PRODUCT_W'(dut.g_vc[v].u_duration.next_len_q)
+        * PRODUCT_W'(dut.byte_time_q);
+  end
+
+  always_comb begin
+    if (started && !rst_q) assert (dut.byte_time_q == byte_time_seen);
   end
 
   always_ff @(posedge clk) begin
-    head_product_q <= {head_product_q[1:0], head_product};
-    next_product_q <= {next_product_q[1:0], next_product};
-    taken_history  <= {taken_history[1:0], taken};
+    head_product_q <= {head_product_q[0], head_product};
+    next_product_q <= {next_product_q[0], next_product};
+    taken_history  <= {taken_history[0], taken};
   end
 
   logic [BYTE_TIME_W-1:0] per_byte;
@@ -263,6 +294,12 @@ module egress_progress_harness
   assign per_byte = byte_time[link_rate];
   assign extra    = TIME_W'(overhead) << BYTE_FRAC_W;
   assign worst    = (TIME_W'(per_byte) << 8) + extra;
+
+  // A drop is due when the duration, the fit margin, the window lag and one run unit
+  // together exceed the longest run
+  logic [RUN_NS_W-1:0] drop_margin;
+
+  assign drop_margin = RUN_NS_W'(FIT_MARGIN_NS + DROP_LAG_NS) + (RUN_NS_W'(1) << run_shift);
 
   // Contenders of the ranking cycle, for a grant or drop in the next cycle. The frame that
   // will be the head then is the second frame of a VC taken now.
@@ -282,16 +319,17 @@ module egress_progress_harness
     for (int v = 0; v < VCS; v++) begin
       frame_valid[v] = taken[v] ? next_valid[v] : head_valid[v];
       own[v] = (taken[v] ? age_next[v] : age_head[v]) >= AGE_W'(4);
-      // A frame in place since g - 4 was the head then if its VC has not been taken since,
-      // and the second frame if it has been taken once
-      frame_time[v] = TIME_W'((taken[v] || taken_history[0][v] || taken_history[1][v]
-          || taken_history[2][v]) ? next_product_q[2][v] : head_product_q[2][v]) + extra;
+      // A frame in place since g - 4 was at the head in g - 3 if its VC has not been taken
+      // since, and second if it has been taken once
+      frame_time[v] = TIME_W'((taken[v] || taken_history[0][v] || taken_history[1][v])
+          ? next_product_q[1][v] : head_product_q[1][v]) + extra;
       fit_time[v] = (own[v] ? frame_time[v] : worst) + TIME_W'(FIT_MARGIN_NS << BYTE_FRAC_W);
       room[v] = TIME_W'(window_q[v]) << BYTE_FRAC_W;
       fits[v] = !fit_en_q || fit_time[v] <= room[v];
       run_ns[v] = RUN_NS_W'(longest[v]) << run_shift;
       due[v] = own[v] && longest[v] != '0 && longest[v] != RUN_SAT
-          && frame_time[v] > ((TIME_W + 15)'(run_ns[v]) << BYTE_FRAC_W);
+          && (TIME_W + 16)'(frame_time[v]) + ((TIME_W + 16)'(drop_margin) << BYTE_FRAC_W)
+          > ((TIME_W + 16)'(run_ns[v]) << BYTE_FRAC_W);
       drop_ok[v] = drop_en && frame_valid[v] && due[v];
       grant_ok[v] = grant_en && gate_open[v] && frame_valid[v] && fits[v]
           && in_flight_next != COUNT_W'(INFLIGHT_DEPTH);
@@ -361,10 +399,11 @@ module egress_progress_harness
     end
   end
 
-  // A frame that fills its window to the end, granted under its own duration
+  // A frame that fills its window to the end, granted under its own duration, and a drop
   always_comb begin
     if (started && !rst) begin
       cover (settled && grant_valid && !grant_drop && winner_end_q);
+      cover (settled && grant_valid && grant_drop);
     end
   end
 
