@@ -2,7 +2,9 @@ Formal proofs of the egress scheduler
 =====================================
 
 Four SymbiYosys jobs prove the grant and swap rules of the egress scheduler on the
-shipped RTL, with the units at two VCs and LIST_DEPTH = 4. They run in ``make formal``
+shipped RTL, with the units at one port, two VCs and LIST_DEPTH = 4. The widths of
+dnd_egress_pkg are not parameters, so the jobs keep them, and the swap job narrows the
+range of the times instead, as described under Bank swaps. They run in ``make formal``
 beside the Dornoch-DPLL jobs of doc/sections/formal.rst, through the same runner and
 under the same rules. Every proof task must end in an unbounded proof, and the cover
 task must reach every cover of its harness. Each job has a harness in
@@ -32,7 +34,7 @@ mid-run is part of each proof.
    * - egress_progress
      - dnd_egress_selector (NUM_VCS = 2)
      - the eligible top-ranked VC goes in the first cycle it can, and nothing else goes
-     - smtbmc yices
+     - smtbmc bitwuzla
      - k-induction, depth 6
    * - egress_swap
      - dnd_egress_port (NUM_PORTS = 1, NUM_VCS = 2, LIST_DEPTH = 4)
@@ -76,7 +78,8 @@ second frame if the VC was taken in g - 1.
 
 * A VC contends for a drop when drop_en is high, its frame is valid and has been in place
   as head or second frame since g - 4 or earlier at one link rate, and the frame's
-  duration exceeds the VC's longest run in ns, with the longest run neither 0 nor 255.
+  duration plus 64 ns, 32 ns and one run unit exceeds the VC's longest run in ns, with the
+  longest run neither 0 nor 255.
 * A VC contends for a grant when grant_en is high, its gate is open, its frame is valid
   and fits, and fewer than four frames will be in flight in g. A frame fits when fit_en of
   g - 2 is low, or when its duration plus 64 ns is at most its window of g - 2. The
@@ -108,8 +111,10 @@ A cycle is settled when all of these hold:
   cycle;
 * the longest runs and the run unit have not changed in g - 3 to g.
 
-The specification gives no cycle from which a change of the longest runs applies to drops
-(they change at a swap), so the job claims nothing in the four cycles after one. It also
+The specification holds drops in the four cycles after a swap or a resumption, while the
+selector's drop limits move to the new longest runs. The port engine does that by holding
+drop_en low, but the job leaves drop_en free, so it claims nothing in the four cycles
+after a change of the longest runs or the run unit. It also
 claims nothing in the first six cycles after a reset, where the specification does not say
 how a frame seen across the reset counts. These register changes read as the harness sees
 them at the selector, where a write shows in the cycle its bvalid rises.
@@ -124,15 +129,24 @@ longest runs and all settings are free in every cycle.
 
 The harness counts frames in flight and the VC taken last on its own, and asserts that
 the selector's count (u_inflight.count_q) and round-robin pointer (last_q) agree, because
-the property alone is not inductive. A rename of either breaks the harness build and so
-fails ``make formal``. The harness takes a frame's own duration from its length and byte
-time in cycle g - 4, which in a settled cycle are those of every cycle up to g. It reads
-them from the same signals as the selector, so the solver shares the selector's
-multiplier instead of proving two multipliers equal. With bitwuzla the base case of
-depth 8 had not finished after 10 minutes, and yices finished it in about a minute.
+the property alone is not inductive.
 
-The cover is a grant whose own duration plus 64 ns equals its window, a grant at the end
-of its window.
+A frame's own duration comes from its length and byte time in cycle g - 4, which in a
+settled cycle are those of every cycle up to g. The selector registers the lengths and
+the byte time of the link rate (head_len_q and next_len_q of each g_vc[v].u_duration,
+and byte_time_q) and multiplies them a cycle later. The harness asserts in every cycle
+after one outside reset that these registers hold, from the cycle before, the length of
+the frame that heads the VC once that cycle's take is done, the length of the second
+frame and the byte time that link_rate selected. It forms these from its own inputs and
+its record of the takes. It then multiplies the same registers, so that the
+solver shares the selector's multiplier instead of proving two multipliers equal. The
+duration, the rounding, the fit and drop comparisons and the ranking that follow are the
+harness's own. A rename of any of these registers breaks the harness build and so fails
+``make formal``. With yices the induction step at depth 6 had not finished after 15
+minutes, when the run was stopped, and bitwuzla proves the job in about half a minute.
+
+The covers are a grant whose own duration plus 64 ns equals its window, a grant at the end
+of its window, and a drop in a settled cycle.
 
 Bank swaps
 ~~~~~~~~~~
@@ -143,7 +157,8 @@ seconds comparison of the same sample one cycle later. A sample is a jump unless
 sample before are valid and it is 0 to 7 ns later. The list RAM grants every read at once
 and returns free data a cycle later, and the bank facts and longest runs from the commit
 unit are free in every cycle. The remainder unit is behavioural, with a free wait for each
-ack and each result.
+ack and each result. The anchor withdraws a request that a jump overtakes before its ack,
+and a request acked in the cycle of the jump is collected and dropped.
 
 The job asserts, at the engine's swap decision in stage 3:
 
@@ -180,9 +195,11 @@ therefore keep every time near a known multiple of C.
   through the flags of the time front end, whose 48-bit arithmetic this job leaves out.
 * The change time's nanoseconds are free below 10^9.
 * A COMMIT write locks the edit bank's phase and the change time until the commit is
-  refused, cancelled or swapped in, and the running bank's phase never changes. A check
-  takes at least four cycles, and a passed check raises pending_start once, never with
-  CANCEL and never while another commit is pending. The commit unit itself is left out.
+  refused, cancelled or swapped in, and the running bank's phase never changes. As in the
+  register block, a swap in the cycle of the write or the cycle after belongs to the
+  commit before and keeps the new commit's lock. A check takes at least four cycles, and
+  a passed check raises pending_start once, never with CANCEL and never while another
+  commit is pending. The commit unit itself is left out.
 * The pending grid's remainder is exact. Its dividend is a time in the stretch less the
   phase, and because the stretch begins at a multiple of C the remainder is the time's
   place in the stretch less the phase, reduced modulo C by a few subtractions. The harness
@@ -193,9 +210,9 @@ therefore keep every time near a known multiple of C.
 
 The property alone is not inductive. The harness adds lemmas on the engine's pending
 grid, proved with the property in each task. A tracked grid means a pending change, and a
-pending change means a locked and passed commit. The pending watch's target lies on the
-pending grid, with target_hi one second above it, and the next start is ready whenever the
-watch is armed. The anchor's sample lies in the stretch, and its request, its sums and its
+pending change means a locked and passed commit. The anchor holds a dropped remainder
+only while it waits for it. The pending watch's target lies on the pending grid, with
+target_hi one second above it, and the next start is ready whenever the watch is armed. The anchor's sample lies in the stretch, and its request, its sums and its
 first start are on the pending grid in each state of the anchor. These lemmas read
 dut.swap, dut.pending, dut.pend_on and registers of u_pend_grid, u_pend_watch and
 u_pend_next_start by their hierarchical names, so a rename breaks the harness build and
@@ -221,71 +238,94 @@ dv/egress/checkers/.
      - a_grant_rules, a_drop_rules, a_vc_range, a_granted and a_drop_event of
        dnd_egress_selector_chk
    * - egress_progress
-     - a_top_goes of dnd_egress_selector_chk, and a_conserving and a_rank under steady
-       gates and enables with 256-byte fits
+     - a_top_goes and a_top_only of dnd_egress_selector_chk, and a_conserving and a_rank
+       under steady gates and enables with 256-byte fits
    * - egress_swap
      - a_swap_pending, a_run_bank_swap, a_swap_on_grid, a_swap_change_time and
        a_swap_once of dnd_egress_port_chk
 
-a_top_goes ranks on the rules above. It applies when no setting has changed in the grant
-cycle or the four cycles before it, and no head has broken its queue rules for six
-cycles.
-a_swap_on_grid and a_swap_change_time compute the grid position with a modulus of the
-pending bank's own C, so in simulation they hold for every cycle time. The egress
-unit testbenches are not part of make test yet. Their selector and port engine suites
-(23 and 37 tests) were run once with these checkers bound, and all passed.
+a_top_goes and a_top_only rank on the rules above. a_top_goes asserts that the winner goes
+when it can, and a_top_only that nothing else goes. Both apply when no setting has changed
+in the grant cycle or the four cycles before it, and no head has fallen or changed its
+length for six cycles. a_swap_on_grid and a_swap_change_time compute the grid position
+with a modulus of the pending bank's own C, so in simulation they hold for every cycle
+time.
+
+The five egress suites of ``make test`` (egress_top, egress_port, egress_selector,
+egress_regs and egress_system) bind these checkers, egress_port and egress_selector those
+of their own unit only. All their runs pass with them (26, 37, 27, 35 and 1 runs).
 
 Failing on purpose
 ~~~~~~~~~~~~~~~~~~
 
-Each job was also run on copies of the RTL with one deliberate test bug each. These
-copies were made in the build folder only and are not part of the project. Every job
-ended without a proof, so ``make formal`` would fail on each.
+Each job was also run on copies of the RTL with one deliberate test bug each. These copies
+were made in the build folder only and are not part of the project. Every job but one
+ended without a proof, so ``make formal`` would fail on it.
 
 .. list-table::
    :header-rows: 1
 
    * - job
      - deliberate test bug
-     - failing assertion
+     - result
    * - egress_gate
      - the selector's grant ignores the gate
-     - open gate
+     - open gate fails
    * - egress_grant
      - the selector's grant ignores link_ready
-     - grant only with link_ready
+     - grant only with link_ready fails
    * - egress_grant
      - a drop counts as a grant at the counters
-     - counter events
+     - counter events fail
    * - egress_progress
      - the pick after a take starts its round robin after the old pointer
-     - winner goes
+     - nothing else goes fails
    * - egress_progress
      - the 256-byte fit leaves out the 64 ns margin
-     - winner goes
+     - nothing else goes fails
    * - egress_progress
-     - a change of link_rate no longer makes the head's duration unknown in the next
-       cycle
-     - winner goes
+     - a change of link_rate no longer makes the head's need unknown
+     - winner goes fails
+   * - egress_progress
+     - the drop limit leaves out the 32 ns lag
+     - winner goes fails
+   * - egress_progress
+     - the head's length register ignores a take
+     - length registers fail, with a trace from reset at step 4
    * - egress_swap
      - the swap ignores the change time
-     - at or after the change time
+     - at or after the change time fails
    * - egress_swap
      - the swap leaves the change pending
-     - pending change ended
+     - pending change ended fails
    * - egress_swap
      - the anchor's first start is one ns late
-     - anchor sums on the grid
+     - anchor sums on the grid fails
    * - egress_swap
-     - the swap decision ignores a sample that has wrapped past the grid start
-     - at or after the change time
+     - a remainder acked in the cycle of a jump is used instead of dropped
+     - proved
+
+The last bug is outside the swap property. The remainder then belongs to the sample
+before the jump, which the anchor still holds, so the anchor still finds a start of the
+pending grid and the swap still comes at a start at or after the change time. After a
+backward jump, though, that start can lie far ahead of the time, so the swap comes late.
+All 37 runs of the egress_port suite pass on this copy too, so no run of that suite shows
+the difference.
+
+In simulation the same kind of copies were run against the unit suites. On the selector
+suite, the round-robin bug fired a_top_goes, a_top_only and a_rank, the drop-lag bug
+a_top_goes and a_top_only, and the margin bug a_fit, a_top_goes and a_top_only. On the
+port engine suite, the change-time bug fired a_swap_change_time and the pending bug
+a_swap_once. The late anchor failed 36 of the 37 port engine runs on the testbench's
+model comparison, without a swap assertion.
 
 Results
 ~~~~~~~
 
 The figures below were measured by formal/run_formal.py, the script that ``make formal``
-calls, with one task at a time (--jobs 1) on a machine shared with other work, with a load
-average between 20 and 40 on 8 cores. The four jobs took 112 s together.
+calls, with one task at a time (--jobs 1) on a machine shared with other work, at a load
+average of about 30 on 8 cores. The run time is sby's elapsed time of the task. The four
+jobs took 100 s of wall clock together, including the runner's start of each task.
 
 .. list-table::
    :header-rows: 1
@@ -300,40 +340,42 @@ average between 20 and 40 on 8 cores. The four jobs took 112 s together.
      - 1 s
    * - egress_gate
      - cover
-     - 1 of 1 covers reached
-     - 1 s
+     - 1 of 1 covers reached, at step 4
+     - 2 s
    * - egress_grant
      - prove
      - proved, k-induction at depth 2
      - 1 s
    * - egress_grant
      - cover
-     - 2 of 2 covers reached
-     - 1 s
+     - 2 of 2 covers reached, at steps 4 and 5
+     - 2 s
    * - egress_progress
      - prove
      - proved, k-induction at depth 6
-     - 67 s
+     - 48 s
    * - egress_progress
      - cover
-     - 1 of 1 covers reached
+     - 2 of 2 covers reached, at step 7
      - 2 s
    * - egress_swap
      - wrap
      - proved, k-induction at depth 4
-     - 10 s
+     - 9 s
    * - egress_swap
      - bit29
      - proved, k-induction at depth 4
-     - 8 s
+     - 6 s
    * - egress_swap
      - start
      - proved, k-induction at depth 4
-     - 4 s
+     - 6 s
    * - egress_swap
      - cover
-     - 2 of 2 covers reached
-     - 10 s
+     - 2 of 2 covers reached, at step 23
+     - 11 s
 
-The progress proof also passes at depth 4 in about the same time and fails at depth 2. At
-depth 8 it took 145 s.
+With sby on a copy of the job file, the progress proof also passes at depth 4, in 22 s,
+and its induction fails at depth 3. A whole ``make formal`` with two tasks at a time (the
+default) ran the eight jobs of both blocks in 7 min 46 s of wall clock, and the runner
+counted 87 s for the egress tasks.
