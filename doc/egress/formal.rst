@@ -2,16 +2,17 @@ Formal proofs of the egress scheduler
 =====================================
 
 Four SymbiYosys jobs prove the grant and swap rules of the egress scheduler on the
-shipped RTL, with the units at one port, two VCs and LIST_DEPTH = 4. The widths of
-dnd_egress_pkg are not parameters, so the jobs keep them, and the swap job narrows the
-range of the times instead, as described under Bank swaps. They run in ``make formal``
-beside the Dornoch-DPLL jobs of doc/sections/formal.rst, through the same runner and
-under the same rules. Every proof task must end in an unbounded proof, and the cover
-task must reach every cover of its harness. Each job has a harness in
+shipped RTL. The selector runs at two VCs and the port engine at one port, two VCs and
+LIST_DEPTH = 4, and the gate rule is proved on the whole top at two ports as well. The
+widths of dnd_egress_pkg are not parameters, so the jobs keep them, and the swap job
+narrows the range of the times instead, as described under Bank swaps. The jobs run in
+``make formal`` beside the Dornoch-DPLL jobs of doc/sections/formal.rst, through the same
+runner and under the same rules. Every proof task must end in an unbounded proof, and the
+cover task must reach every cover of its harness. Each job has a harness in
 formal/<job>/<job>_harness.sv that instantiates one unit, drives its inputs and holds the
-assertions, which are immediate assertions over the unit's outputs and harness state.
-Every harness holds rst in the first cycle and leaves it free afterwards, so a reset in
-mid-run is part of each proof.
+assertions, which are immediate assertions over the unit's outputs and harness state. The
+gate job has a second harness for the top. Every harness holds reset in the first cycle
+and leaves it free afterwards, so a reset in mid-run is part of each proof.
 
 .. list-table::
    :header-rows: 1
@@ -22,10 +23,11 @@ mid-run is part of each proof.
      - engine
      - result
    * - egress_gate
-     - dnd_egress_selector (NUM_VCS = 2)
+     - dnd_egress_selector (NUM_VCS = 2), and dnd_egress_top (NUM_PORTS = 2, NUM_VCS = 2,
+       LIST_DEPTH = 4)
      - no grant of a VC whose gate is closed in the grant cycle
      - smtbmc yices
-     - k-induction, depth 2
+     - k-induction, depth 2 (selector) and 1 (top)
    * - egress_grant
      - dnd_egress_selector (NUM_VCS = 2)
      - at most one grant or drop per cycle, and a grant only while link_ready is high
@@ -50,22 +52,27 @@ The first three jobs drive the selector's gate and configuration interfaces from
 harness, so their results hold for any port engine and any register contents that the
 stated rules allow. The selector's gate input is the port engine's gate register, and
 dnd_egress_top forms gate_mask and grant_valid of a port by gating that register and the
-selector's grant with the synchronized reset. Outside reset the selector's gate and grant
-are therefore gate_mask and grant_valid, and in reset the top holds grant_valid
-low. That gating was read in dnd_egress_top and is not part of a proof.
+selector's grant with the synchronized reset.
 
 The gate job leaves every input free in every cycle, neighbour faults included. It
 asserts that a grant (grant_valid high, grant_drop low) names a VC below NUM_VCS whose
 gate is open in the same cycle. Its cover is a grant under the fit check in the last cycle
 its VC's gate is open.
 
+Its tasks top and top_cover assert the same rule at the outputs of dnd_egress_top, with
+two ports, two VCs and LIST_DEPTH = 4, the register files read from their simulation
+models and every input but rst_n free. For each port, a grant names a
+VC below NUM_VCS whose bit of gate_mask is high in that cycle, and link_ready of the port
+is high. The rule holds in every state of the top, so k-induction at depth 1 proves it.
+The cover is a grant at port 0 after the reset, reached at step 6.
+
 The grant job also leaves every input free. It asserts that a grant comes only while
 link_ready is high, that grant_drop is high only with grant_valid, and that grant_vc lies
 below NUM_VCS. The selector's output carries one grant or drop by construction, so the job
 asserts the rule where a second event could show, at the counters. The events that the
 selector sends to GRANTS_v and DROPS in each cycle (cfg.granted, one bit per VC, and
-cfg.drop) must be the grant or drop of the cycle before, and nothing else. Its covers are a drop
-while link_ready is low and one VC granted in two cycles in a row.
+cfg.drop) must be the grant or drop of the cycle before, and nothing else. Its covers are a
+drop while link_ready is low and one VC granted in two cycles in a row.
 
 Progress
 ~~~~~~~~
@@ -114,9 +121,9 @@ A cycle is settled when all of these hold:
 The specification holds drops in the four cycles after a swap or a resumption, while the
 selector's drop limits move to the new longest runs. The port engine does that by holding
 drop_en low, but the job leaves drop_en free, so it claims nothing in the four cycles
-after a change of the longest runs or the run unit. It also
-claims nothing in the first six cycles after a reset, where the specification does not say
-how a frame seen across the reset counts. These register changes read as the harness sees
+after a change of the longest runs or the run unit. It also claims nothing in the first
+six cycles after a reset, where the specification does not say how a frame seen across
+the reset counts. These register changes read as the harness sees
 them at the selector, where a write shows in the cycle its bvalid rises.
 
 The queues follow the specification's rules in the harness. Frame lengths are 1 to 256
@@ -233,7 +240,8 @@ dv/egress/checkers/.
    * - job
      - assertions
    * - egress_gate
-     - a_grant_rules of dnd_egress_selector_chk
+     - a_grant_rules of dnd_egress_selector_chk, and a_grant_gate_open and
+       a_grant_link_ready of dnd_egress_top_chk
    * - egress_grant
      - a_grant_rules, a_drop_rules, a_vc_range, a_granted and a_drop_event of
        dnd_egress_selector_chk
@@ -270,7 +278,10 @@ ended without a proof, so ``make formal`` would fail on it.
      - result
    * - egress_gate
      - the selector's grant ignores the gate
-     - open gate fails
+     - open gate fails, in the selector and at the top
+   * - egress_gate
+     - gate_mask of the top shows VC 0 closed whatever its gate
+     - open gate fails at the top
    * - egress_grant
      - the selector's grant ignores link_ready
      - grant only with link_ready fails
@@ -324,8 +335,9 @@ Results
 
 The figures below were measured by formal/run_formal.py, the script that ``make formal``
 calls, with one task at a time (--jobs 1) on a machine shared with other work, at a load
-average of about 30 on 8 cores. The run time is sby's elapsed time of the task. The four
-jobs took 100 s of wall clock together, including the runner's start of each task.
+average of 12 to 17 on 8 cores. The run time is sby's elapsed time of the task. The four
+jobs took 121 s of wall clock together, including the runner's start of each task, and
+no task took more than 30 s.
 
 .. list-table::
    :header-rows: 1
@@ -341,7 +353,15 @@ jobs took 100 s of wall clock together, including the runner's start of each tas
    * - egress_gate
      - cover
      - 1 of 1 covers reached, at step 4
-     - 2 s
+     - 1 s
+   * - egress_gate
+     - top
+     - proved, k-induction at depth 1
+     - 12 s
+   * - egress_gate
+     - top_cover
+     - 1 of 1 covers reached, at step 6
+     - 26 s
    * - egress_grant
      - prove
      - proved, k-induction at depth 2
@@ -349,27 +369,27 @@ jobs took 100 s of wall clock together, including the runner's start of each tas
    * - egress_grant
      - cover
      - 2 of 2 covers reached, at steps 4 and 5
-     - 2 s
+     - 1 s
    * - egress_progress
      - prove
      - proved, k-induction at depth 6
-     - 48 s
+     - 29 s
    * - egress_progress
      - cover
      - 2 of 2 covers reached, at step 7
-     - 2 s
+     - 3 s
    * - egress_swap
      - wrap
      - proved, k-induction at depth 4
-     - 9 s
+     - 11 s
    * - egress_swap
      - bit29
      - proved, k-induction at depth 4
-     - 6 s
+     - 8 s
    * - egress_swap
      - start
      - proved, k-induction at depth 4
-     - 6 s
+     - 7 s
    * - egress_swap
      - cover
      - 2 of 2 covers reached, at step 23
@@ -377,5 +397,6 @@ jobs took 100 s of wall clock together, including the runner's start of each tas
 
 With sby on a copy of the job file, the progress proof also passes at depth 4, in 22 s,
 and its induction fails at depth 3. A whole ``make formal`` with two tasks at a time (the
-default) ran the eight jobs of both blocks in 7 min 46 s of wall clock, and the runner
-counted 87 s for the egress tasks.
+default) ran the eight jobs of both blocks in 8 min 28 s of wall clock, and the runner
+counted 123 s for the egress tasks. The two longest Dornoch-DPLL jobs (merge and regen)
+set that time.
