@@ -257,7 +257,9 @@ when it can, and a_top_only that nothing else goes. Both apply when no setting h
 in the grant cycle or the four cycles before it, and no head has fallen or changed its
 length for six cycles. a_swap_on_grid and a_swap_change_time compute the grid position
 with a modulus of the pending bank's own C, so in simulation they hold for every cycle
-time.
+time. The swap job's rule that pending_start comes once per commit is a_passed of
+dnd_egress_commit_chk in simulation, which allows a pending start only while a commit is
+under way and ends that commit with it.
 
 The five egress suites of ``make test`` (egress_top, egress_port, egress_selector,
 egress_regs and egress_system) bind these checkers, egress_port and egress_selector those
