@@ -218,7 +218,9 @@ therefore keep every time near a known multiple of C.
 The property alone is not inductive. The harness adds lemmas on the engine's pending
 grid, proved with the property in each task. A tracked grid means a pending change, and a
 pending change means a locked and passed commit. The anchor holds a dropped remainder
-only while it waits for it. The pending watch's target lies on the pending grid, with
+only while it waits for it. Every further jump restarts the anchor, as the Jumps section
+of doc/egress/interface.rst says, so after a jump or a withdrawn want the anchor is idle or
+waits for a remainder that it will drop, and never goes on with the sample before. The pending watch's target lies on the pending grid, with
 target_hi one second above it, and the next start is ready whenever the watch is armed. The anchor's sample lies in the stretch, and its request, its sums and its
 first start are on the pending grid in each state of the anchor. These lemmas read
 dut.swap, dut.pending, dut.pend_on and registers of u_pend_grid, u_pend_watch and
@@ -269,8 +271,9 @@ Failing on purpose
 ~~~~~~~~~~~~~~~~~~
 
 Each job was also run on copies of the RTL with one deliberate test bug each. These copies
-were made in the build folder only and are not part of the project. Every job but one
-ended without a proof, so ``make formal`` would fail on it.
+were made in the build folder only and are not part of the project. Every job ended
+without a proof, so ``make formal`` would fail on each. All but one of them failed in the
+induction step, and the length register bug with a trace from reset.
 
 .. list-table::
    :header-rows: 1
@@ -316,14 +319,14 @@ ended without a proof, so ``make formal`` would fail on it.
      - anchor sums on the grid fails
    * - egress_swap
      - a remainder acked in the cycle of a jump is used instead of dropped
-     - proved
+     - anchor restarted on a jump fails
 
-The last bug is outside the swap property. The remainder then belongs to the sample
-before the jump, which the anchor still holds, so the anchor still finds a start of the
-pending grid and the swap still comes at a start at or after the change time. After a
+The last bug leaves the swap property itself intact. The remainder then belongs to the
+sample before the jump, which the anchor still holds, so the anchor still finds a start of
+the pending grid and the swap still comes at a start at or after the change time. After a
 backward jump, though, that start can lie far ahead of the time, so the swap comes late.
-All 37 runs of the egress_port suite pass on this copy too, so no run of that suite shows
-the difference.
+The swap job catches it with the lemma on restarts, which was added for it. All 37 runs of
+the egress_port suite pass on this copy, so no run of that suite shows the difference.
 
 In simulation the same kind of copies were run against the unit suites. On the selector
 suite, the round-robin bug fired a_top_goes, a_top_only and a_rank, the drop-lag bug
@@ -337,9 +340,9 @@ Results
 
 The figures below were measured by formal/run_formal.py, the script that ``make formal``
 calls, with one task at a time (--jobs 1) on a machine shared with other work, at a load
-average of 12 to 17 on 8 cores. The run time is sby's elapsed time of the task. The four
-jobs took 121 s of wall clock together, including the runner's start of each task, and
-no task took more than 30 s.
+average of 10 to 17 on 8 cores. The run time is sby's elapsed time of the task. The four
+jobs took 104 s of wall clock together, including the runner's start of each task, and
+no task took more than 25 s.
 
 .. list-table::
    :header-rows: 1
@@ -359,11 +362,11 @@ no task took more than 30 s.
    * - egress_gate
      - top
      - proved, k-induction at depth 1
-     - 12 s
+     - 10 s
    * - egress_gate
      - top_cover
      - 1 of 1 covers reached, at step 6
-     - 26 s
+     - 24 s
    * - egress_grant
      - prove
      - proved, k-induction at depth 2
@@ -375,15 +378,15 @@ no task took more than 30 s.
    * - egress_progress
      - prove
      - proved, k-induction at depth 6
-     - 29 s
+     - 24 s
    * - egress_progress
      - cover
      - 2 of 2 covers reached, at step 7
-     - 3 s
+     - 2 s
    * - egress_swap
      - wrap
      - proved, k-induction at depth 4
-     - 11 s
+     - 8 s
    * - egress_swap
      - bit29
      - proved, k-induction at depth 4
@@ -391,14 +394,14 @@ no task took more than 30 s.
    * - egress_swap
      - start
      - proved, k-induction at depth 4
-     - 7 s
+     - 6 s
    * - egress_swap
      - cover
      - 2 of 2 covers reached, at step 23
-     - 11 s
+     - 10 s
 
 With sby on a copy of the job file, the progress proof also passes at depth 4, in 22 s,
 and its induction fails at depth 3. A whole ``make formal`` with two tasks at a time (the
-default) ran the eight jobs of both blocks in 8 min 28 s of wall clock, and the runner
-counted 123 s for the egress tasks. The two longest Dornoch-DPLL jobs (merge and regen)
+default) ran the eight jobs of both blocks in 8 min 28 s of wall clock, before the lemma
+on restarts was added to the swap job, and the runner counted 123 s for the egress tasks. The two longest Dornoch-DPLL jobs (merge and regen)
 set that time.

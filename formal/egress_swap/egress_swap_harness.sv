@@ -497,6 +497,24 @@ module egress_swap_harness
     end
   end
 
+  // A jump or a withdrawn want restarts the pending anchor. After one, the anchor is idle or
+  // waits for a remainder that it will drop, and never goes on with the old sample.
+  logic restarted;
+
+  always_ff @(posedge clk) begin
+    if (rst || grid_state == IDLE) begin
+      restarted <= 1'b0;
+    end else begin
+      restarted <= restarted || dut.u_pend_grid.restart;
+    end
+  end
+
+  always_comb begin
+    if (started && !rst && restarted && grid_state != IDLE) begin
+      assert (grid_state == WAIT && dut.u_pend_grid.dropped);
+    end
+  end
+
   // A swap, and one whose grid start lies in the second before the crossing sample
   always_comb begin
     if (started && !rst) begin
