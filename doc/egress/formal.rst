@@ -325,8 +325,11 @@ The last bug leaves the swap property itself intact. The remainder then belongs 
 sample before the jump, which the anchor still holds, so the anchor still finds a start of
 the pending grid and the swap still comes at a start at or after the change time. After a
 backward jump, though, that start can lie far ahead of the time, so the swap comes late.
-The swap job catches it with the lemma on restarts, which was added for it. All 37 runs of
-the egress_port suite pass on this copy, so no run of that suite shows the difference.
+The swap job catches it with the lemma on restarts, which was added for it. In simulation
+the same rule is a_pend_anchor_ack of dnd_egress_port_chk, which fails when the pending
+grid is anchored with no remainder acked after the last restart. All 37 runs of the
+egress_port suite pass on this copy, with that assertion bound, so no run of the suite
+puts a jump on the cycle of a pending anchor's ack.
 
 In simulation the same kind of copies were run against the unit suites. On the selector
 suite, the round-robin bug fired a_top_goes, a_top_only and a_rank, the drop-lag bug
