@@ -404,7 +404,8 @@ no task took more than 25 s.
      - 10 s
 
 With sby on a copy of the job file, the progress proof also passes at depth 4, in 22 s,
-and its induction fails at depth 3. A whole ``make formal`` with two tasks at a time (the
-default) ran the eight jobs of both blocks in 8 min 28 s of wall clock, before the lemma
-on restarts was added to the swap job, and the runner counted 123 s for the egress tasks. The two longest Dornoch-DPLL jobs (merge and regen)
-set that time.
+and its induction fails at depth 3. A whole ``make formal`` with two tasks at a time
+(the default) ran the eight jobs of both blocks in 10 min 34 s of wall clock, and 8 min
+28 s in a run before the lemma on restarts was added. The runner counted 165 s for the
+egress tasks in the first of these runs. The two longest Dornoch-DPLL jobs (merge and
+regen) set the wall clock.
