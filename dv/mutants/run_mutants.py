@@ -66,9 +66,11 @@ def apply_mutant(row, copy):
     return ""
 
 
-def rtl_files(base):
+def rtl_files(base, row):
+    # the egress block has a file list of its own
+    listing = "rtl/egress/dnd_egress.f" if row["unit"].startswith("egress_") else "rtl/dnd.f"
     files = []
-    for line in (base / "rtl/dnd.f").read_text().splitlines():
+    for line in (base / listing).read_text().splitlines():
         line = line.split("//", 1)[0].strip()
         if line:
             files.append(base / line)
@@ -90,7 +92,11 @@ def write_proof(row, name, check, gold, gate, args):
     """Writes one equivalence job of a row: the shell around the unit on each side, then its proof."""
     proof = HERE / "eqy" / f"{row['id']}.eqy"
     module = Path(row["file"]).stem
+    # A shell around the mutated module itself, else one around the row's unit, for a
+    # fault that is equivalent only at the ports of the unit that holds it
     shell = HERE / "eqy" / f"eq_{module.removeprefix('dnd_')}.sv"
+    if not shell.exists():
+        shell = HERE / "eqy" / f"eq_{row['unit']}.sv"
     for needed in (proof, shell):
         if not needed.exists():
             return None, f"missing {needed.relative_to(ROOT)}"
@@ -100,7 +106,7 @@ def write_proof(row, name, check, gold, gate, args):
     job = work / f"{name}.eqy"
     text = []
     for side, base in (("gold", gold), ("gate", gate)):
-        sources = " ".join(os.path.relpath(path, work) for path in rtl_files(base) + [shell])
+        sources = " ".join(os.path.relpath(path, work) for path in rtl_files(base, row) + [shell])
         text += [f"[{side}]",
                  "plugin -i slang",
                  f"read_slang {sources} --top {shell.stem}",
