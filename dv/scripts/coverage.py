@@ -43,7 +43,19 @@ def span(key):
     return lines
 
 
-def merge(files):
+def read_filelist(path):
+    """RTL sources of a file list, following -f lines."""
+    sources = set()
+    for line in path.read_text().splitlines():
+        fields = line.split("//", 1)[0].split()
+        if len(fields) == 2 and fields[0] == "-f":
+            sources |= read_filelist(ROOT / fields[1])
+        elif len(fields) == 1 and fields[0].startswith("rtl/"):
+            sources.add(fields[0])
+    return sources
+
+
+def merge(files, sources=None):
     """Sums the counts of every point over the runs, across instances of a module."""
     code = defaultdict(int)
     user = defaultdict(int)
@@ -52,7 +64,7 @@ def merge(files):
             kind = fields.get("t")
             source = fields.get("f", "")
             if kind in KINDS:
-                if not source.startswith("rtl/"):
+                if not source.startswith("rtl/") or (sources and source not in sources):
                     continue
                 key = (kind, source, int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""),
                        fields.get("S", ""))
@@ -130,6 +142,7 @@ def main():
     parser.add_argument("data", help="folder with one subfolder of .dat files per build")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
     parser.add_argument("--plan", default="dv/test_plan.rst")
+    parser.add_argument("--files", help="file list of the RTL that counts (default: all of rtl/)")
     parser.add_argument("--report", help="file for the report besides standard output")
     args = parser.parse_args()
 
@@ -142,8 +155,9 @@ def main():
     failed = []
 
     # Code coverage of the RTL: points of the default build, hits from every run
-    default_code, _ = merge(builds["default"])
-    all_code, user = merge([path for files in builds.values() for path in files])
+    sources = read_filelist(ROOT / args.files) if args.files else None
+    default_code, _ = merge(builds["default"], sources)
+    all_code, user = merge([path for files in builds.values() for path in files], sources)
     waivers = read_waivers(ROOT / args.waivers)
     units = defaultdict(lambda: {kind: [0, 0] for kind in KINDS})
     holes = defaultdict(lambda: {kind: [] for kind in KINDS})

@@ -36,14 +36,16 @@ def expand(token, seed, templates):
     return [token]
 
 
-def collect(suites, templates, list_name="tests.txt"):
+def collect(suites, templates, list_names=("tests.txt",)):
     runs = []
     for suite in suites:
         suite_dir = ROOT / suite
-        tests = suite_dir / list_name
+        # The first list that the suite has
+        tests = next((suite_dir / name for name in list_names if (suite_dir / name).exists()),
+                     None)
         filelist = suite_dir / "tb.f"
-        if not tests.exists() or not filelist.exists():
-            raise SystemExit(f"suite {suite}: {list_name} or tb.f missing")
+        if tests is None or not filelist.exists():
+            raise SystemExit(f"suite {suite}: {' or '.join(list_names)} or tb.f missing")
         top = "tb_" + suite_dir.name
         for number, line in enumerate(tests.read_text().splitlines(), 1):
             fields = line.split("#", 1)[0].split()
@@ -240,7 +242,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--known", default="doc/known_issues.txt")
-    parser.add_argument("--list", default="tests.txt", help="test list of each suite")
+    parser.add_argument("--list", nargs="+", default=["tests.txt"], metavar="NAME",
+                        help="test list of each suite, the first of these names it has")
     parser.add_argument("--skip", nargs="+", default=[], metavar="TEST",
                         help="leave out every run of these test names")
     args = parser.parse_args()
