@@ -13,6 +13,8 @@ rtl/egress/dnd_egress_port_window.sv
 rtl/egress/dnd_egress_port.sv
 dv/egress/checkers/dnd_egress_port_chk.sv
 dv/egress/checkers/dnd_egress_port_bind.sv
+dv/egress/checkers/dnd_egress_port_cov.sv
+dv/egress/checkers/dnd_egress_port_cov_bind.sv
 +incdir+dv/egress/egress_port
 dv/egress/egress_port/egress_port_model.sv
 dv/egress/egress_port/tb_egress_port.sv

@@ -43,6 +43,8 @@ dv/egress/checkers/dnd_egress_top_chk.sv
 dv/egress/checkers/dnd_egress_commit_bind.sv
 dv/egress/checkers/dnd_egress_list_ram_bind.sv
 dv/egress/checkers/dnd_egress_port_bind.sv
+dv/egress/checkers/dnd_egress_port_cov.sv
+dv/egress/checkers/dnd_egress_port_cov_bind.sv
 dv/egress/checkers/dnd_egress_regs_bind.sv
 dv/egress/checkers/dnd_egress_remainder_bind.sv
 dv/egress/checkers/dnd_egress_selector_bind.sv

@@ -6,6 +6,8 @@ dv/egress/checkers/dnd_egress_commit_chk.sv
 dv/egress/checkers/dnd_egress_list_ram_bind.sv
 dv/egress/checkers/dnd_egress_list_ram_chk.sv
 dv/egress/checkers/dnd_egress_port_bind.sv
+dv/egress/checkers/dnd_egress_port_cov.sv
+dv/egress/checkers/dnd_egress_port_cov_bind.sv
 dv/egress/checkers/dnd_egress_port_chk.sv
 dv/egress/checkers/dnd_egress_regs_bind.sv
 dv/egress/checkers/dnd_egress_regs_chk.sv
