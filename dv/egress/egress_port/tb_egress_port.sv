@@ -85,15 +85,22 @@ module tb_egress_port #(
   } rem_state_e;
 
   rem_state_e rem_state;
+  bit rem_offer_run;
+  bit rem_offer_pend;
   bit rem_who;
   bit rem_last;
   int rem_wait;
   int rem_left;
   logic [REM_W-1:0] rem_value;
 
+  // A client may withdraw its request until the unit takes it, so the ack offered in a cycle
+  // only goes out while the request is still there
+  assign rem_run.ack  = rem_offer_run && rem_run.req;
+  assign rem_pend.ack = rem_offer_pend && rem_pend.req;
+
   always_ff @(posedge clk) begin
-    rem_run.ack <= 1'b0;
-    rem_pend.ack <= 1'b0;
+    rem_offer_run <= 1'b0;
+    rem_offer_pend <= 1'b0;
     rem_run.done <= 1'b0;
     rem_pend.done <= 1'b0;
     if (rst) begin
@@ -111,8 +118,8 @@ module tb_egress_port #(
             bit pick;
             pick = rem_run.req && rem_pend.req ? !rem_last : rem_pend.req;
             rem_who <= pick;
-            if (pick) rem_pend.ack <= 1'b1;
-            else rem_run.ack <= 1'b1;
+            if (pick) rem_offer_pend <= 1'b1;
+            else rem_offer_run <= 1'b1;
             rem_state <= REM_ACK;
           end
         end
@@ -123,7 +130,8 @@ module tb_egress_port #(
           divisor = rem_who ? rem_pend.divisor : rem_run.divisor;
           rem_value <= divisor == 0 ? '0 : dividend % divisor;
           rem_left <= $urandom_range(rem_lat_max - 1, rem_lat_min - 1);
-          rem_state <= REM_WORK;
+          if (rem_who ? rem_pend.ack : rem_run.ack) rem_state <= REM_WORK;
+          else rem_state <= REM_IDLE;
         end
         default: begin
           if (rem_left == 0) begin
@@ -328,6 +336,7 @@ module tb_egress_port #(
   // Remainder handshakes as the port sees them
   bit rem_waiting[2];
   int rem_rise[2];
+  int rem_withdrawn = 0;
   longint rem_op_dividend[2];
   longint rem_op_divisor[2];
   int rem_op_rise[2];
@@ -339,8 +348,10 @@ module tb_egress_port #(
     int i;
     i = plog.at(c);
     plog.done[client][i] = 1'b0;
-    if (rem_waiting[client] && !req)
-      fail($sformatf("cycle %0d: remainder client %0d dropped req before ack", c, client));
+    if (rem_waiting[client] && !req) begin
+      rem_waiting[client] = 1'b0;
+      rem_withdrawn++;
+    end
     if (req && !rem_waiting[client]) begin
       rem_waiting[client] = 1'b1;
       rem_rise[client] = c;
@@ -778,8 +789,8 @@ module tb_egress_port #(
     $display("%s: %0d cycles, %0d gate checks, %0d window checks (%0d from an earlier sample's time), %0d window bounds, %0d swaps, %0d resumptions, %0d entries, %0d list reads, %0d hypotheses at the end",
              test, cycle, m.gate_checks, m.window_checks, m.rebased_windows, m.window_bounds, m.swaps,
              m.resumptions, m.entries_started, list_reads, hyps.size());
-    $display("%s: %0d drop hold checks, %0d longest run checks, %0d at a swap to other runs",
-             test, m.hold_checks, m.run_checks, m.run_switches);
+    $display("%s: %0d drop hold checks, %0d longest run checks, %0d at a swap to other runs, %0d remainder requests withdrawn",
+             test, m.hold_checks, m.run_checks, m.run_switches, rem_withdrawn);
   endtask
 
   `include "egress_port_tests.svh"
