@@ -714,6 +714,71 @@ task automatic test_random();
   end
 endtask
 
+// A second jump at each cycle of an anchor, so that every step of the anchor sees a restart,
+// first on the running grid alone and then with the pending grid beside it
+task automatic test_jump_sweep();
+  sched_list l;
+  rem_lat_min = 6;
+  rem_lat_max = 12;
+  rem_wait_max = 3;
+  set_enable(1'b1);
+  start_running(random_list(1000, 8));
+  run(500);
+  for (int offset = 0; offset < 40; offset++) begin
+    time_jump_by($urandom_range(9000, 0) - 3000);
+    run(offset);
+    time_jump_by($urandom_range(9000, 0) - 3000);
+    wait_mode(MODE_RUNNING, 6000);
+    run($urandom_range(300, 100));
+  end
+
+  for (int offset = 0; offset < 40; offset += 3) begin
+    l = random_list(2000, 5);
+    commit_ahead(l, 15_000);
+    wait_mode(MODE_RUNNING, 2000);
+    run(offset);
+    time_jump_by($urandom_range(6000, 0) - 3000);
+    wait_swap(20_000);
+    run(400);
+  end
+endtask
+
+// A first list cancelled while the port anchors after a jump, and again once it is
+// SAFE_READY: with no list left the port is IDLE, and a new commit starts afresh
+task automatic test_cancel_safe();
+  sched_list l;
+  rem_lat_min = 30;
+  rem_lat_max = 39;
+  rem_wait_max = 40;
+  set_enable(1'b1);
+
+  l = random_list(1000, 6);
+  commit_ahead(l, 40_000);
+  wait_mode(MODE_FIRST, 2000);
+  run(400);
+  time_jump_by(2000);
+  run(2);
+  expect_that(port_mode() === MODE_SAFE_ANCHOR, "SAFE_ANCHOR after the jump");
+  cancel();
+  wait_mode(MODE_IDLE, 100);
+  run(500);
+
+  l = random_list(1000, 6);
+  commit_ahead(l, 40_000);
+  wait_mode(MODE_FIRST, 2000);
+  run(400);
+  time_jump_by(2000);
+  wait_mode(MODE_SAFE_READY, 4000);
+  run(50);
+  cancel();
+  wait_mode(MODE_IDLE, 100);
+  run(500);
+
+  commit_ahead(random_list(1000, 6), 3000);
+  wait_swap(10_000);
+  run(1000);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "model_examples": test_model_examples();
@@ -732,6 +797,8 @@ task automatic run_test(input string name);
     "sec_steps": test_sec_steps();
     "valid_loss": test_valid_loss();
     "random": test_random();
+    "jump_sweep": test_jump_sweep();
+    "cancel_safe": test_cancel_safe();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
