@@ -1345,6 +1345,7 @@ initial begin
   $display("test %s, NUM_PORTS %0d, NUM_VCS %0d, LIST_DEPTH %0d", name, NUM_PORTS, NUM_VCS,
            LIST_DEPTH);
   case (name)
+    "list_race": test_list_race();
     "reset_values": test_reset_values();
     "id_sizes": test_id_sizes();
     "ro_unmapped": test_ro_unmapped();

@@ -190,5 +190,6 @@ module tb_egress_regs #(
   always @(negedge clk) irq_ring[cycle%64] = irq;
 
   `include "egress_regs_tests.svh"
+  `include "egress_regs_cover_tests.svh"
 
 endmodule

@@ -1,0 +1,62 @@
+// List accesses of the bus that meet in the list front end
+
+function automatic logic [31:0] merge_strobes(logic [31:0] old, logic [31:0] data,
+                                              logic [3:0] strobes);
+  logic [31:0] result = old;
+  for (int b = 0; b < 4; b++) if (strobes[b]) result[8*b+:8] = data[8*b+:8];
+  return result;
+endfunction
+
+// A list write and a list read of the edit bank, the read started from four cycles before
+// the write to four cycles after it, with full and partial strobes. Each read returns its
+// entry as last written, and each write lands whole.
+task automatic test_list_race();
+  localparam logic [3:0] STROBES[3] = '{4'hF, 4'h5, 4'h8};
+  int          port;
+  logic [31:0] shadow[LIST_DEPTH];
+  min_checks = 100;
+  apply_reset(4);
+  foreach (run_bank[p]) run_bank[p] = 0;
+
+  port = NUM_PORTS - 1;
+  for (int entry = 0; entry < LIST_DEPTH; entry++) begin
+    shadow[entry] = $urandom;
+    reg_write(list_addr(port, 1, entry), shadow[entry]);
+  end
+
+  for (int round = 0; round < 3; round++) begin
+    for (int lead = -4; lead <= 4; lead++) begin
+      foreach (STROBES[s]) begin
+        int          write_entry;
+        int          read_entry;
+        logic [31:0] value;
+        logic [31:0] data;
+        logic [ 1:0] write_resp;
+        logic [ 1:0] read_resp;
+        write_entry = $urandom_range(LIST_DEPTH - 1, 0);
+        read_entry = (write_entry + $urandom_range(LIST_DEPTH - 1, 1)) % LIST_DEPTH;
+        value = $urandom;
+        fork
+          begin
+            repeat (lead > 0 ? lead : 0) @(posedge clk);
+            u_axi.write(list_addr(port, 1, write_entry), value, write_resp, STROBES[s]);
+          end
+          begin
+            repeat (lead < 0 ? -lead : 0) @(posedge clk);
+            u_axi.read(list_addr(port, 1, read_entry), data, read_resp);
+          end
+        join
+        check(write_resp == OKAY && read_resp == OKAY, $sformatf(
+              "write lead %0d: write answered %0d, read answered %0d", lead, write_resp,
+              read_resp));
+        check((data & ENTRY_BITS) == (shadow[read_entry] & ENTRY_BITS), $sformatf(
+              "write lead %0d: entry %0d read 0x%08x beside a write of entry %0d, expected 0x%08x",
+              lead, read_entry, data, write_entry, shadow[read_entry]));
+        shadow[write_entry] = merge_strobes(shadow[write_entry], value, STROBES[s]);
+        expect_reg(list_addr(port, 1, write_entry), shadow[write_entry], ENTRY_BITS,
+                   $sformatf("entry written with strobes %b beside a read", STROBES[s]));
+      end
+    end
+  end
+  finish_test();
+endtask
