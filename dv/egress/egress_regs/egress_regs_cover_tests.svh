@@ -60,3 +60,59 @@ task automatic test_list_race();
   end
   finish_test();
 endtask
+
+// Bus reads of the bank under its commit pass, and CANCEL with COMMIT written from the
+// cycle of a COMMIT to well after its refusal. Each CANCEL with COMMIT is answered OKAY and
+// restarts the check, so REFUSED counts the second commit and, when the first was refused
+// before the cancel, the first too.
+task automatic test_commit_races();
+  int          port;
+  int          refused;
+  int          both = 0;
+  logic [31:0] shadow[LIST_DEPTH];
+  logic [31:0] status;
+  logic [31:0] count;
+  min_checks = 100;
+  apply_reset(4);
+  foreach (run_bank[p]) run_bank[p] = 0;
+  port = 0;
+  reg_write(port_reg(port, REG_CTRL), CTRL_ENABLE);
+
+  // Reads under the pass
+  for (int entry = 0; entry < LIST_DEPTH; entry++) begin
+    shadow[entry] = {8'($urandom), 24'($urandom_range(400, 32))};
+    reg_write(list_addr(port, 1, entry), shadow[entry]);
+  end
+  write_params(port, 1000, 0, LIST_DEPTH, 2);
+  write_change(port, source_sec + 100_000, 0);
+  commit(port);
+  for (int entry = 0; entry < LIST_DEPTH && entry < 16; entry++) begin
+    expect_reg(list_addr(port, 1, entry), shadow[entry], ENTRY_BITS, "edit bank read under its pass");
+  end
+  wait_pending(port, "list read under its pass");
+  cancel(port);
+  wait_status(port, STATUS_FLAGS, MODE_IDLE, CHECK_CYCLES, "cancel after the pass reads", status);
+
+  // 3,000 ns does not divide a second, so the check refuses it in the remainder unit
+  write_params(port, 3000, 0, 2, 0);
+  reg_read(port_reg(port, REG_REFUSED), count);
+  refused = int'(count);
+  for (int delay = 0; delay <= 60; delay++) begin
+    commit(port);
+    repeat (delay) @(posedge clk);
+    expect_write(port_reg(port, REG_CTRL), CTRL_ENABLE | CTRL_COMMIT | CTRL_CANCEL, OKAY,
+                 $sformatf("CANCEL with COMMIT %0d cycles after COMMIT", delay));
+    wait_check_done(port, "CANCEL with COMMIT against a refusal", status);
+    check((status & STATUS_FLAGS) == MODE_IDLE, $sformatf(
+          "STATUS 0x%08x after CANCEL with COMMIT %0d cycles after COMMIT", status, delay));
+    reg_read(port_reg(port, REG_REFUSED), count);
+    check(int'(count) == refused + 1 || int'(count) == refused + 2, $sformatf(
+          "REFUSED went from %0d to %0d with CANCEL and COMMIT %0d cycles after COMMIT",
+          refused, count, delay));
+    if (int'(count) == refused + 2) both++;
+    refused = int'(count);
+    reg_write(port_reg(port, REG_IRQ_STATUS), CAUSES);
+  end
+  check(both > 0 && both < 61, $sformatf("%0d of 61 delays came after the refusal", both));
+  finish_test();
+endtask

@@ -1346,6 +1346,7 @@ initial begin
            LIST_DEPTH);
   case (name)
     "list_race": test_list_race();
+    "commit_races": test_commit_races();
     "reset_values": test_reset_values();
     "id_sizes": test_id_sizes();
     "ro_unmapped": test_ro_unmapped();
