@@ -116,3 +116,81 @@ task automatic test_commit_races();
   check(both > 0 && both < 61, $sformatf("%0d of 61 delays came after the refusal", both));
   finish_test();
 endtask
+
+// Source time in ns since the start of its second, and the wait for a time of the source
+function automatic longint source_now();
+  return source_thirds / 3;
+endfunction
+
+task automatic wait_source(input longint sec, input longint ns);
+  while (source_sec < sec || (source_sec == sec && source_now() < ns)) @(posedge clk);
+endtask
+
+// CANCEL with COMMIT written from about 12 cycles before the swap of a pending list to
+// about 12 cycles after it. Written before the swap, it cancels the pending list and
+// commits it again, so the port swaps once. Written at or after the swap, the cancel comes
+// too late and the commit takes the bank just left, so the port swaps back to the old list
+// at its next grid start.
+task automatic test_commit_at_swap();
+  int          port;
+  int          once = 0;
+  int          twice = 0;
+  logic [31:0] status;
+  logic [31:0] old_status;
+  logic [31:0] after;
+  logic [31:0] swaps;
+  gate_list    first = simple_list(1000, 0, 2, 500, 8'h01);
+  gate_list    second = simple_list(1000, 0, 2, 500, 8'h10);
+  min_checks = 100;
+  apply_reset(4);
+  foreach (run_bank[p]) run_bank[p] = 0;
+  port = NUM_PORTS - 1;
+  reg_write(port_reg(port, REG_CTRL), CTRL_ENABLE);
+  prepare(port, first, 2, 1'b0);
+  commit(port);
+  wait_swap(port, SWAP_CYCLES, "first list");
+
+  for (int lead = -12; lead <= 12; lead++) begin
+    longint sec;
+    longint ns;
+    int     bank_old;
+    read_status(port, old_status);
+    bank_old = (old_status & STATUS_RUN_BANK) != 0;
+    reg_read(port_reg(port, REG_SWAPS), swaps);
+    write_entries(port, bank_old ? first : second);
+    write_params(port, 1000, 0, 2, 2);
+
+    // A change time on a grid start 4 us ahead; the sample crossing it swaps
+    sec = source_sec;
+    ns = ((source_now() + 4000) / 1000) * 1000;
+    if (ns >= SECOND_NS) begin
+      ns -= SECOND_NS;
+      sec++;
+    end
+    write_change(port, sec, ns);
+    commit(port);
+    wait_source(sec + (ns - lead * 5 / 3 < 0 ? -1 : 0), ns - lead * 5 / 3 < 0 ?
+                ns - lead * 5 / 3 + SECOND_NS : ns - lead * 5 / 3);
+    expect_write(port_reg(port, REG_CTRL), CTRL_ENABLE | CTRL_COMMIT | CTRL_CANCEL, OKAY,
+                 $sformatf("CANCEL with COMMIT %0d cycles before the swap sample", lead));
+    wait_status(port, STATUS_CHECKING | STATUS_PENDING | STATUS_MODE, MODE_RUNNING,
+                SWAP_CYCLES, "after CANCEL with COMMIT near a swap", status);
+    reg_read(port_reg(port, REG_SWAPS), after);
+    if (after == swaps + 1) begin
+      once++;
+      check(((status & STATUS_RUN_BANK) != 0) != bank_old, $sformatf(
+            "lead %0d: one swap, but RUN_BANK %0d", lead, (status & STATUS_RUN_BANK) != 0));
+    end else if (after == swaps + 2) begin
+      twice++;
+      check(((status & STATUS_RUN_BANK) != 0) == bank_old, $sformatf(
+            "lead %0d: two swaps, but RUN_BANK %0d", lead, (status & STATUS_RUN_BANK) != 0));
+    end else begin
+      check(1'b0, $sformatf("lead %0d: SWAPS went from %0d to %0d", lead, swaps, after));
+    end
+    run_bank[port] = (status & STATUS_RUN_BANK) != 0;
+    reg_write(port_reg(port, REG_IRQ_STATUS), CAUSES);
+  end
+  $display("CANCEL with COMMIT near a swap: %0d runs with one swap, %0d with two", once, twice);
+  check(once > 0 && twice > 0, "the writes did not straddle the swap");
+  finish_test();
+endtask

@@ -1347,6 +1347,7 @@ initial begin
   case (name)
     "list_race": test_list_race();
     "commit_races": test_commit_races();
+    "commit_at_swap": test_commit_at_swap();
     "reset_values": test_reset_values();
     "id_sizes": test_id_sizes();
     "ro_unmapped": test_ro_unmapped();
