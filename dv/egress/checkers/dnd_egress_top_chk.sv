@@ -156,19 +156,26 @@ module dnd_egress_top_chk #(
         live && link_ready[p] |-> in_flight < IN_FLIGHT_MAX);
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-      logic kept;
+      logic                                    kept;
+      logic                                    kept_q;
+      logic [dnd_egress_pkg::FRAME_LEN_W-1:0] head_len_q;
 
       assign kept = head_valid[p][v] && !(grant_valid[p] && 32'(grant_vc[p]) == v);
 
+      // The cycle before is kept in registers, because under Verilator 5.052 these two
+      // checks written with |=> fail from the first grant on although the head is held
+      always_ff @(posedge clk) begin
+        kept_q     <= live && kept;
+        head_len_q <= head_len[p][v];
+      end
+
       a_head_held :
       assert property (@(posedge clk) disable iff (in_reset || !neighbour_checks)
-          live && kept |=> head_valid[p][v]);
+          kept_q |-> head_valid[p][v]);
 
       a_head_len_stable :
       assert property (@(posedge clk) disable iff (in_reset || !neighbour_checks)
-          live && kept |=> !head_valid[p][v] || $stable(
-          head_len[p][v]
-      ));
+          kept_q |-> !head_valid[p][v] || head_len[p][v] == head_len_q);
 
       a_head_len_range :
       assert property (@(posedge clk) disable iff (in_reset || !neighbour_checks)
