@@ -167,7 +167,10 @@ task automatic test_e3_lane_loss_drop();
   end
   require(dropped_before == 0, "drops before the lane loss");
   for (int p = 0; p < NUM_PORTS; p++) traffic[p].rate = 0;
-  end_test(100);
+
+  // Heads of 17 to 32 bytes fit only the 5 us entry, so a VC whose eight queued frames are
+  // all of that size drains over eight cycles of 25 us
+  end_test(250);
 endtask
 
 // E4: a grant every cycle for 1-byte frames, and no lower-priority grant meanwhile
