@@ -61,10 +61,10 @@ task automatic test_list_race();
   finish_test();
 endtask
 
-// Bus reads of the bank under its commit pass, and CANCEL with COMMIT written from the
-// cycle of a COMMIT to well after its refusal. Each CANCEL with COMMIT is answered OKAY and
-// restarts the check, so REFUSED counts the second commit and, when the first was refused
-// before the cancel, the first too.
+// Bus reads of the bank under its commit pass, CANCEL with COMMIT written from the cycle
+// of a COMMIT to well after its refusal, and CANCEL at every stage of a commit. Each
+// CANCEL with COMMIT is answered OKAY and restarts the check, so REFUSED counts the second
+// commit and, when the first was refused before the cancel, the first too.
 task automatic test_commit_races();
   int          port;
   int          refused;
@@ -114,6 +114,20 @@ task automatic test_commit_races();
     reg_write(port_reg(port, REG_IRQ_STATUS), CAUSES);
   end
   check(both > 0 && both < 61, $sformatf("%0d of 61 delays came after the refusal", both));
+
+  // CANCEL from the COMMIT through the check and the pass to the pending list, which
+  // leaves the port IDLE with its edit bank writable
+  write_params(port, 1000, 0, LIST_DEPTH, 2);
+  for (int delay = 0; delay <= 300; delay += 6) begin
+    commit(port);
+    repeat (delay) @(posedge clk);
+    cancel(port);
+    wait_status(port, STATUS_FLAGS, MODE_IDLE, CHECK_CYCLES,
+                $sformatf("CANCEL %0d cycles after COMMIT", delay), status);
+  end
+  expect_reg(port_reg(port, REG_SWAPS), 0, '1, "no swap after the cancels");
+  reg_write(port_reg(port, REG_EDIT_CYCLE), 2000);
+  expect_reg(port_reg(port, REG_EDIT_CYCLE), 2000, '1, "EDIT_CYCLE writable after the cancels");
   finish_test();
 endtask
 
