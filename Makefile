@@ -52,6 +52,10 @@ VERILATOR_BIN := verilator --binary --timing --assert --x-initial unique -j 2 \
   -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY
 VERILATOR_SIM := $(VERILATOR_BIN) --coverage-line --coverage-user
 COVERAGE_SUITES ?= $(UNIT_SUITES)
+# The egress suites, each from its coverage_tests.txt where it has one. The system suite
+# is left out: it builds all of Dornoch-DPLL besides the egress RTL that the top-level
+# suite already runs.
+EGRESS_COVERAGE_SUITES ?= $(filter-out dv/egress/egress_system,$(EGRESS_SUITES))
 
 # The generated file that holds a testbench's test program is compiled without optimisation.
 # For the top level it is 10 MB of C++ and the longest compile of make coverage.
@@ -62,7 +66,7 @@ VERILATOR_LARGE_OPT ?= -O0
 VERILATOR_SKIP ?= holdover accept_clean accept_stress
 VERILATOR_TIMEOUT ?= 28800
 
-.PHONY: all lint format-check test test-verilator elab coverage model mutants mutants-table model-selftest synth formal clean
+.PHONY: all lint format-check test test-verilator elab coverage coverage-egress model mutants mutants-table model-selftest synth formal clean
 
 all: lint test elab
 
@@ -118,20 +122,39 @@ elab:
 	  $(ELAB_EGRESS_CMD) $$(for p in $$params; do echo $(ELAB_PARAM) $$p; done) -f $(EGRESS_F); \
 	done
 
+# Egress part of make coverage, with its own data, RTL figure, waivers and cover points
+EGRESS_COVERAGE_RUN = $(PYTHON) dv/scripts/run_tests.py $(EGRESS_COVERAGE_SUITES) \
+  --list coverage_tests.txt tests.txt --verilator="$(VERILATOR_SIM)" \
+  --large-opt=$(VERILATOR_LARGE_OPT) --coverage $(BUILD)/coverage/egress \
+  --build $(BUILD)/coverage/egress_runs --jobs $(JOBS)
+EGRESS_COVERAGE_CHECK = $(PYTHON) dv/scripts/coverage.py $(BUILD)/coverage/egress \
+  --files $(EGRESS_F) --waivers dv/egress/coverage_waivers.txt \
+  --plan dv/egress/test_plan.rst --report $(BUILD)/coverage/egress_report.txt
+
 # Runs every listed test under Verilator, then checks the merged RTL coverage and the cover
-# points. The report is written even when a test fails.
+# points of each block. The reports are written even when a test fails.
 coverage:
-	@rm -rf $(BUILD)/coverage/data; mkdir -p $(BUILD)/coverage; status=0; \
+	@rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/egress; mkdir -p $(BUILD)/coverage; status=0; \
 	$(PYTHON) dv/scripts/run_tests.py $(TOP_SUITES) --list coverage_tests.txt \
 	  --verilator="$(VERILATOR_SIM)" --large-opt=$(VERILATOR_LARGE_OPT) \
 	  --coverage $(BUILD)/coverage/data --build $(BUILD)/coverage --jobs $(JOBS) \
 	  > $(BUILD)/coverage/top.txt 2>&1 & top=$$!; \
+	$(EGRESS_COVERAGE_RUN) > $(BUILD)/coverage/egress.txt 2>&1 & egress=$$!; \
 	$(PYTHON) dv/scripts/run_tests.py $(COVERAGE_SUITES) --verilator="$(VERILATOR_SIM)" \
 	  --large-opt=$(VERILATOR_LARGE_OPT) --coverage $(BUILD)/coverage/data \
 	  --build $(BUILD)/coverage --jobs $(JOBS) || status=1; \
 	wait $$top || status=1; cat $(BUILD)/coverage/top.txt; \
+	wait $$egress || status=1; cat $(BUILD)/coverage/egress.txt; \
 	$(PYTHON) dv/scripts/coverage.py $(BUILD)/coverage/data \
 	  --report $(BUILD)/coverage/report.txt || status=1; \
+	$(EGRESS_COVERAGE_CHECK) || status=1; \
+	exit $$status
+
+# The egress part of make coverage alone
+coverage-egress:
+	@rm -rf $(BUILD)/coverage/egress; mkdir -p $(BUILD)/coverage; status=0; \
+	$(EGRESS_COVERAGE_RUN) || status=1; \
+	$(EGRESS_COVERAGE_CHECK) || status=1; \
 	exit $$status
 
 model:

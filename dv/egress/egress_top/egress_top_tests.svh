@@ -719,6 +719,7 @@ initial begin
   if (!$value$plusargs("test=%s", test_name)) test_name = "random_traffic";
   $display("test %s, %0d ports, %0d VCs, list depth %0d", test_name, NUM_PORTS, NUM_VCS, LIST_DEPTH);
   case (test_name)
+    "jump_restarts": test_jump_restarts();
     "random_traffic": test_random_traffic();
     "link_backpressure": test_link_backpressure();
     "retry_overruns": test_retry_overruns();

@@ -232,5 +232,6 @@ module tb_egress_top #(
 
   `include "egress_top_tests.svh"
   `include "egress_top_review_tests.svh"
+  `include "egress_top_cover_tests.svh"
 
 endmodule
