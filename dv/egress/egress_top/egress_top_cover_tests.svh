@@ -30,6 +30,7 @@ task automatic test_jump_restarts();
   jumps_before = model.jump_ends.size();
 
   for (int offset = 1; offset <= 48; offset++) begin
+    $display("cycle %0d: steps %0d cycles apart", cycle, offset);
     clock_time.step_ns(20_000 + 1_000 * offset);
     run(offset);
     clock_time.step_ns(-1_500);
