@@ -210,7 +210,8 @@ def submit_runs(pool, runs, args, build):
         if run["others"]:
             raise SystemExit(f"{run['tag']}: no Verilator form for {' '.join(run['others'])}")
         groups.setdefault(build_key(run), []).append(run)
-    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
+    # Each build runs two compile jobs, so half the jobs build, rounded up
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, (args.jobs + 1) // 2))
     order = sorted(groups, key=lambda key: -source_bytes(ROOT / key[0] / "tb.f"))
     builds = [builders.submit(verilate, key, groups[key][0]["top"], verilator, build,
                               args.large_opt)
