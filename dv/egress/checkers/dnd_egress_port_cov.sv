@@ -15,27 +15,30 @@ module dnd_egress_port_cov
 
   // Entry into each mode of the mode table
   c_mode_disabled :
-  cover property (@(posedge clk) disable iff (rst)
-      mode == MODE_DISABLED && $past(mode) != MODE_DISABLED);
+  cover property (@(posedge clk) disable iff (rst) mode == MODE_DISABLED && $past(
+      mode
+  ) != MODE_DISABLED);
 
   c_mode_idle :
   cover property (@(posedge clk) disable iff (rst) mode == MODE_IDLE && $past(mode) != MODE_IDLE);
 
   c_mode_first :
-  cover property (@(posedge clk) disable iff (rst)
-      mode == MODE_FIRST && $past(mode) != MODE_FIRST);
+  cover property (@(posedge clk) disable iff (rst) mode == MODE_FIRST && $past(mode) != MODE_FIRST);
 
   c_mode_running :
-  cover property (@(posedge clk) disable iff (rst)
-      mode == MODE_RUNNING && $past(mode) != MODE_RUNNING);
+  cover property (@(posedge clk) disable iff (rst) mode == MODE_RUNNING && $past(
+      mode
+  ) != MODE_RUNNING);
 
   c_mode_safe_anchor :
-  cover property (@(posedge clk) disable iff (rst)
-      mode == MODE_SAFE_ANCHOR && $past(mode) != MODE_SAFE_ANCHOR);
+  cover property (@(posedge clk) disable iff (rst) mode == MODE_SAFE_ANCHOR && $past(
+      mode
+  ) != MODE_SAFE_ANCHOR);
 
   c_mode_safe_ready :
-  cover property (@(posedge clk) disable iff (rst)
-      mode == MODE_SAFE_READY && $past(mode) != MODE_SAFE_READY);
+  cover property (@(posedge clk) disable iff (rst) mode == MODE_SAFE_READY && $past(
+      mode
+  ) != MODE_SAFE_READY);
 
   // Swap on the sample that also ends the running list's cycle
   c_swap_on_cycle_end :
@@ -47,7 +50,6 @@ module dnd_egress_port_cov
   cover property (@(posedge clk) disable iff (rst) jump_event && mode == MODE_SAFE_ANCHOR);
 
   c_jump_in_pending_anchor :
-  cover property (@(posedge clk) disable iff (rst)
-      jump_event && mode == MODE_RUNNING && pend_want);
+  cover property (@(posedge clk) disable iff (rst) jump_event && mode == MODE_RUNNING && pend_want);
 
 endmodule

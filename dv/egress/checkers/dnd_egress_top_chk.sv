@@ -156,8 +156,8 @@ module dnd_egress_top_chk #(
         live && link_ready[p] |-> in_flight < IN_FLIGHT_MAX);
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-      logic                                    kept;
-      logic                                    kept_q;
+      logic                                   kept;
+      logic                                   kept_q;
       logic [dnd_egress_pkg::FRAME_LEN_W-1:0] head_len_q;
 
       assign kept = head_valid[p][v] && !(grant_valid[p] && 32'(grant_vc[p]) == v);

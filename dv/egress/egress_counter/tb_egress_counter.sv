@@ -54,8 +54,7 @@ module tb_egress_counter #(
   endfunction
 
   // Drives one cycle, then checks the value after the edge
-  task automatic step(input bit do_rst, input bit do_clear, input bit do_count,
-                      input longint add);
+  task automatic step(input bit do_rst, input bit do_clear, input bit do_count, input longint add);
     rst    <= do_rst;
     clear  <= do_clear;
     count  <= do_count;
@@ -66,8 +65,7 @@ module tb_egress_counter #(
     checks++;
     if (longint'(value) != expected) begin
       failures++;
-      if (failures <= 10)
-        $error("cycle %0d: value %0d, expected %0d", cycle, value, expected);
+      if (failures <= 10) $error("cycle %0d: value %0d, expected %0d", cycle, value, expected);
     end
     if (expected == FULL && do_count && !do_clear && !do_rst) saturated++;
   endtask
@@ -101,7 +99,7 @@ module tb_egress_counter #(
     step(1'b1, 1'b0, 1'b0, 0);
     case (test)
       "saturate": run_saturate();
-      "random": run_random();
+      "random":   run_random();
       default: begin
         failures++;
         $error("unknown test %s", test);
@@ -111,8 +109,7 @@ module tb_egress_counter #(
       failures++;
       $error("the counter never reached all ones");
     end
-    $display("%s: %0d cycles, %0d checks, %0d counts at all ones", test, cycle, checks,
-             saturated);
+    $display("%s: %0d cycles, %0d checks, %0d counts at all ones", test, cycle, checks, saturated);
     if (failures == 0) $display("TEST PASSED: %s, %0d checks", test, checks);
     else $display("TEST FAILED: %s, %0d errors", test, failures);
     $finish;
