@@ -1345,6 +1345,9 @@ initial begin
   $display("test %s, NUM_PORTS %0d, NUM_VCS %0d, LIST_DEPTH %0d", name, NUM_PORTS, NUM_VCS,
            LIST_DEPTH);
   case (name)
+    "list_race": test_list_race();
+    "commit_races": test_commit_races();
+    "commit_at_swap": test_commit_at_swap();
     "reset_values": test_reset_values();
     "axi_back_to_back": test_axi_back_to_back();
     "id_sizes": test_id_sizes();

@@ -191,5 +191,6 @@ module tb_egress_regs #(
 
   `include "egress_regs_tests.svh"
   `include "egress_regs_stream_tests.svh"
+  `include "egress_regs_cover_tests.svh"
 
 endmodule
