@@ -368,9 +368,10 @@ package dnd_egress_tb_pkg;
       return c;
     endfunction
 
-    // Readings that behave the same from now on. A pending grid found before the change
-    // time swaps at the same start whatever start it found.
-    function bit same(port_state o);
+    // Readings that behave the same from now on, where this one allows every output that
+    // the other allows. A pending grid found before the change time swaps at the same start
+    // whatever start it found.
+    function bit covers(port_state o);
       longint mine = pend_found_abs;
       longint theirs = o.pend_found_abs;
       if (mode != o.mode || in_jump != o.in_jump || run_bank != o.run_bank) return 0;
@@ -388,11 +389,14 @@ package dnd_egress_tb_pkg;
       if (swaps != o.swaps || jumps != o.jumps || causes != o.causes) return 0;
       if (gate_at != o.gate_at || list_at != o.list_at) return 0;
 
-      // An anchor that finished a cycle earlier only allows more, so the two are one
+      // An anchor that finished earlier only allows more, because SAFE_READY takes grants
+      // that SAFE_ANCHOR refuses. After a jump both readings are in SAFE_ANCHOR again, so
+      // the one whose anchor finished first is the one to keep.
       for (int i = 0; i < RING; i++) begin
         port_mode_e a = mode_at[i] == MODE_SAFE_ANCHOR ? MODE_SAFE_READY : mode_at[i];
         port_mode_e b = o.mode_at[i] == MODE_SAFE_ANCHOR ? MODE_SAFE_READY : o.mode_at[i];
         if (a != b) return 0;
+        if (mode_at[i] == MODE_SAFE_ANCHOR && o.mode_at[i] == MODE_SAFE_READY) return 0;
       end
       return 1;
     endfunction
@@ -923,7 +927,7 @@ package dnd_egress_tb_pkg;
           end
         end
 
-        // New readings go after the old ones, so that merging keeps the earliest
+        // New readings go after the old ones
         foreach (cands[j]) begin
           cands[j].step(t, r.sec, r.ns, r.jump, r.advance, safe_mask[p][MAX_VCS-1:0]);
           if (j == 0) out.push_back(cands[j]);
@@ -953,10 +957,19 @@ package dnd_egress_tb_pkg;
         out[0].death = "";
         alive.push_back(out[0]);
       end
+      // A reading covered by another is dropped, and one that covers a kept reading
+      // takes its place
       foreach (alive[i]) begin
-        bit seen = 0;
-        foreach (unique_states[j]) if (unique_states[j].same(alive[i])) seen = 1;
-        if (!seen) unique_states.push_back(alive[i]);
+        bit kept = 1;
+        foreach (unique_states[j]) begin
+          if (!kept) break;
+          if (unique_states[j].covers(alive[i])) kept = 0;
+          else if (alive[i].covers(unique_states[j])) begin
+            unique_states[j] = alive[i];
+            kept = 0;
+          end
+        end
+        if (kept) unique_states.push_back(alive[i]);
       end
       hyps[p] = unique_states;
       if (hyps[p].size() == 1 && hyps[p][0].swapped_at == t) swaps_seen++;
