@@ -41,13 +41,12 @@ pnr-tools-check:
 	done
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 
-# Gate-level run of the egress scheduler: the shipped build flat, with the second
-# register-file macro's library after the first
-PNR_GATE_EGRESS_SYNTH_CMD = TMPDIR=$${TMPDIR:-/tmp} $(PNR_SYNTH_CMD) \
-  --lib $(PNR_LIB_DIR)/fakeregfile_128x64.lib
-
 # Egress units: the run table's register file is the 128-word macro, whose library
 # comes after the others like the 64-word one
 PNR_EGRESS_LIBS = $(PNR_LIBS) $(PNR_LIB_DIR)/fakeregfile_128x64.lib
 PNR_EGRESS_SYNTH_CMD = $(PNR_SYNTH_CMD) --lib $(PNR_LIB_DIR)/fakeregfile_128x64.lib
 PNR_EGRESS_REF_CMD = $(PNR_REF_CMD) --lib $(PNR_LIB_DIR)/fakeregfile_128x64.lib
+
+# Gate-level run of the egress scheduler: the shipped build flat, synthesized as the
+# egress units are
+PNR_GATE_EGRESS_SYNTH_CMD = TMPDIR=$${TMPDIR:-/tmp} $(PNR_EGRESS_SYNTH_CMD)
