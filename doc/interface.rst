@@ -27,7 +27,7 @@ Phase offsets
 
 A phase offset is a signed number of nanoseconds with 16 fraction bits, taken modulo
 16 s and kept in [-8 s, 8 s), 50 bits in two's complement (34 integer bits). The phase
-error e, the tracker medians and anchors and the 16-second view of the build-out offset
+error e, the tracker medians, anchors and offset means and the 16-second view of the build-out offset
 (PBO16) use this format. Every sum or difference of offsets is wrapped back into
 [-8 s, 8 s) by adding or subtracting 16 s (16·10^9 · 2^16 in raw units).
 

@@ -116,7 +116,9 @@ The token bucket holds D tokens, D = cfg.bucket_depth limited to [4, 8] (0 to 3 
 and 9 to 15 as 8). Every upd_tick refills it to D. Reset leaves it full. A message that
 finds no token is dropped as rate. A message takes a token only when it is enqueued, so
 duplicates, stale and far-ahead messages and FIFO-full drops cost nothing. Since the
-refill comes first, a message in the cycle of a tick always finds a token.
+refill comes first, a message in the cycle of a tick always finds a token. A change of
+D applies at once: until the next refill the bucket holds D less the tokens taken since
+the last one.
 
 A rate drop raises babbling from cycle t + 6. It falls at cycle c + 6 after the N-th
 upd_tick (in cycle c) that follows the last rate drop, with N = cfg.babble_clear, where

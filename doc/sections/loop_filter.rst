@@ -5,16 +5,17 @@ The loop filter is a proportional-integral filter in position form,
 F = F_nom + (I >>> 32) + P. Each gain is a 16-bit mantissa and a 6-bit shift
 (gain = mant·2^-shift), with one set (Kp, Ki) for ACQUIRE and one for TRACK. One 16 x 16
 multiplier forms the products in three passes over the 16-bit digits of |u|, and every
-wide sum is added in 32-bit segments with registered carries. The filter keeps P of the
-last update or switch together with the Kp it was formed with, so a switch normally needs only the
-new P. The servo sends one request at a time on dnd_loop_if and waits for resp_valid.
+wide sum is added in 32-bit segments with registered carries. The servo sends one
+request at a time on dnd_loop_if and waits for resp_valid.
 
 Arithmetic
 ~~~~~~~~~~
 
 The gains and the clamp are read from loop_cfg when a request is taken. The clamp used
 is clamp = min(loop_cfg.clamp, 366,503,876), so hi = F_nom + clamp and
-lo = F_nom - clamp.
+lo = F_nom - clamp. Because the clamp is the pull-in range, a master near its edge is
+followed in frequency at once, and its phase error drains at the difference between the
+clamp and the master's frequency.
 
 For an update with input u (raw, ns·2^16) and gain set g (the request's req_track):
 
@@ -31,11 +32,12 @@ For an update with input u (raw, ns·2^16) and gain set g (the request's req_tra
 LOOP_LOAD with a value v sets I = v limited to [-clamp·2^32, clamp·2^32], sets the last
 input to 0 and gives F = F_nom + (I >>> 32). It leaves the gain set as it is.
 
-LOOP_SWITCH to gain set g' (req_track) from the current set g moves the proportional
-step into the integrator: I = I + (P_g(u_last) - P_g'(u_last))·2^32, saturated to the
-signed 64-bit range, where P_g(u) is the P above. F is then formed from the new I and
-P_g'(u_last) with the same clamp, but I is never held back by the anti-windup rule, and
-g' becomes the current set. F is therefore unchanged to within the clamp. After reset
+LOOP_SWITCH to gain set g' (req_track) makes g' the current set and forms
+F = F_nom + (I >>> 32) + P_g'(u_last) with the same clamp. I is left as it is, so the
+switch changes F only by the difference of the two proportional terms of the last
+sample, and only until the next update re-forms P. At 65,536 updates per second,
+with the acquisition and tracking gains of Choosing the gains and u_last = 8 ns, the
+difference acts for one update and moves the time by under 1 ns. After reset
 I = 0, the last input is 0 and the gain set is ACQUIRE.
 
 .. list-table::
@@ -70,9 +72,6 @@ presented while the filter is busy is lost, and the checker flags it.
      - 13
    * - LOOP_SWITCH
      - 11
-   * - LOOP_SWITCH when Kp of the current set differs from the Kp of the kept P and
-       u_last is not zero
-     - 14
    * - LOOP_LOAD
      - 5
 
@@ -86,10 +85,7 @@ Kp product is shifted, and the word and both clamp tests come from three sums pr
 F_nom, -clamp - 1 and clamp, to which (I' >>> 32) and then P are added.
 
 A switch issues the new Kp on the request cycle, with the digits of |u_last| kept from
-the last update, and forms (I >>> 32) + P_old from the kept P meanwhile. If software has
-changed Kp of the current set since the last update or switch and u_last is not zero,
-the kept P no longer matches the rule above. We then form P_old first from the new register value, which costs three
-more cycles, so the result is exactly as specified in every case.
+the last update, and adds P to the same three sums preset with (I >>> 32).
 
 Choosing the gains
 ~~~~~~~~~~~~~~~~~~

@@ -3,7 +3,10 @@ Outlier gate
 
 Each port has a tracker record: a running median m and anchor (offsets), a running
 median absolute deviation d (unsigned 32-bit, ns with 16 fraction bits), a run count
-(4 bits), a miss flag and a warm-up count (8 bits, saturating). All arithmetic below is
+(4 bits), a miss flag and a warm-up count (8 bits, saturating). The median and deviation
+decide which samples the loop gets. The record also keeps an offset mean o (an offset)
+with its sample count c (0 to 31), a quieter average of the samples that pass the
+threshold, which the servo uses for its build-outs and steps. All arithmetic below is
 on raw integers in units of 2^-16 ns. wrap() is the modulo-16 s wrap of the offset
 format, >> on d is a logical shift and >>> on an offset an arithmetic one.
 
@@ -23,14 +26,30 @@ run length L (2 to 15), warm-up W and initial deviation d0:
 After each of these, d is held in [1, 2^32 - 1], and the warm-up count increases by
 one (saturating at 255). A warm-up or starting sample clears the run and the miss flag.
 
+The offset mean follows every sample, in warm-up too:
+
+* A starting sample, and a sample that completes a real step, set o = e and c = 0. This o
+  only holds the place; the next sample that counts replaces it.
+* Otherwise a sample with a ≤ thr, thr formed from the record's d as above, counts:
+  o = wrap(o + (wrap(e - o) >>> g)) with g = min(floor(log2(c + 1)), 5), and
+  c = min(c + 1, 31). A sample with a > thr leaves o and c as they are.
+
+So the first sample that counts replaces o, and each later one moves o by 1/2, 1/4,
+1/8 or 1/16 of its difference once 1, 3, 7 or 15 samples have counted, and by 1/32 from
+31 on. In warm-up the median moves a quarter of the way toward every sample, even a
+message delayed by microseconds, but such a sample lies beyond thr (never below the
+floor) while d reflects on-time samples, and leaves o alone. With arrival jitter uniform in ±8 ns, o has an rms error of about 0.65 ns after 60
+samples and 0.59 ns from about 100 on, against about 1.4 ns for m. Under a steady drift
+of v per sample, o lags the samples by about 31·v.
+
 Runs of rejected samples:
 
 * An accepted sample clears the run and the miss flag.
 * A rejected sample with no run becomes the anchor, with a run of 1.
 * A rejected sample with |wrap(e - anchor)| no more than the tolerance joins the run
   (run + 1) and clears the miss flag. When the run reaches L it is a real step: the
-  record is re-centred (m = e, d = d0, warm-up count 1, run 0, miss 0), so the tracker
-  rejects nothing for the next W - 1 samples.
+  record is re-centred (m = e, d = d0, warm-up count 1, run 0, miss 0, o = e, c = 0),
+  so the tracker rejects nothing for the next W - 1 samples.
 * A rejected sample that misses the anchor becomes the new anchor with a run of 1 when
   the run has fewer than 2 members or the previous sample also missed. Otherwise it
   sets the miss flag and the run stays. So two misses in a row always restart the run,
@@ -42,8 +61,8 @@ A sample is live (for loss detection) when it is accepted, when it joins a run, 
 it completes a real step. A new anchor is not live.
 
 GATE_RESTART on port p sets its warm-up count, run and miss flag to zero; the selector's
-entry to QUALIFYING causes one. GATE_ADJUST with Δ applies m = wrap(m - Δ) and
-anchor = wrap(anchor - Δ) to every record. After reset every record is in the restarted
+entry to QUALIFYING causes one. GATE_ADJUST with Δ applies m = wrap(m - Δ),
+anchor = wrap(anchor - Δ) and o = wrap(o - Δ) to every record. After reset every record is in the restarted
 state.
 
 The records are held in flops, because GATE_ADJUST and the median port reach them outside
@@ -62,5 +81,5 @@ come a fixed time after req_valid:
    * - GATE_ADJUST
      - NUM_PORTS + 6 cycles, 14 with eight ports (ports 0 to NUM_PORTS - 1 one per cycle)
 
-At most one request is outstanding. median shows the median of the record that med_port
-named in the previous cycle.
+At most one request is outstanding. mean shows the offset mean o of the record that
+mean_port named in the previous cycle.

@@ -75,8 +75,8 @@ then looks again before taking the next message.
    GATE_RESTART per port whose window_clear pulsed (lowest port first). A window_clear
    that arrives while the servo is busy is held and never lost.
 1. A pending software step: the step is requested, and after the new epoch is on the
-   bus the full PBO is reduced by the whole step and every tracker median and anchor is
-   adjusted by the step modulo 16 s (fraction truncated to 16 bits). sw_step_busy is
+   bus the full PBO is reduced by the whole step and every tracker median, anchor and
+   offset mean is adjusted by the step modulo 16 s (fraction truncated to 16 bits). sw_step_busy is
    high from the cycle after the step_req pulse until the adjustment is done. A
    step_req while busy is ignored.
 2. A pending PBO clear: PBO becomes zero.
@@ -95,13 +95,19 @@ then looks again before taking the next message.
    selector is told to commit, so that both port states change in one cycle:
 
    * from FREE_RUN (first selection): PBO = 0, the integrator is loaded with
-     (free_freq - F_nom)·2^32, and if |m_B| exceeds the step threshold a step of m_B is
+     (free_freq - F_nom)·2^32, and if |o_B| exceeds the step threshold a step of o_B is
      requested. The mode becomes ACQUIRE.
-   * from HOLDOVER: PBO = PBO + wrap(m_B - PBO16), so PBO16 equals m_B. The holdover
+   * from HOLDOVER: PBO = PBO + wrap(o_B - PBO16), so PBO16 equals o_B. The holdover
      memory is cleared and the integrator carries on from where holdover left it. The
      mode becomes ACQUIRE.
    * in ACQUIRE or TRACK (a failover or a revertive switch from A to B):
-     PBO = PBO + wrap(m_B - m_A). The mode is unchanged.
+     PBO = PBO + wrap(o_B - o_A). The mode is unchanged.
+
+   Here o_A and o_B are the offset means of the old and the new port's trackers (see
+   Outlier gate). They take no sample beyond the gate's threshold, in warm-up either, so
+   a delayed message never reaches a build-out, and they average the arrival jitter over
+   up to 32 samples. A port proposed after few samples gives a build-out as noisy as
+   those few samples, so a larger QUALIFY gives a quieter build-out.
 
    sel.commit is raised in the cycle in which the servo reads the proposal, so the commit
    always names the port that was read. The servo acts on it only if the selector reports
@@ -114,8 +120,8 @@ then looks again before taking the next message.
 7. In HOLDOVER, each new holdover estimate is loaded into the integrator and the
    resulting word handed to the counter.
 
-Medians are read through med_port. The gate returns the median of med_port one cycle
-later, and the servo reads it only while no gate request is outstanding.
+Offset means are read through mean_port. The gate returns the offset mean of mean_port
+one cycle later, and the servo reads it only while no gate request is outstanding.
 
 Steps
 ~~~~~
@@ -133,11 +139,14 @@ Seconds check
 
 For a full-seconds message from the current source carrying seconds S_c, the servo forms
 its estimate of the master's launch time from the full arrival timestamp T_a:
-E = T_a - D + PBO + wrap(m_p - PBO16). With S_e the whole seconds of E, the mismatch is
-k = floor((S_c - S_e + 8) / 16). k = 0 clears the pending mismatch. A nonzero k equal to
+E = T_a - D + PBO + wrap(o_p - PBO16), with o_p the port's offset mean. With S_e the
+whole seconds of E, the difference S_c - S_e is reduced modulo 2^48 into
+[-2^47, 2^47 - 1], because both are times of day modulo 2^48 s, and the mismatch is
+k = floor((S_c - S_e + 8) / 16) of the reduced difference. So a master at 0.3 s and our
+time at 2^48 - 37.25 s with PBO at +37.25 s give k = 0. k = 0 clears the pending mismatch. A nonzero k equal to
 the pending one requests a step of 16·k seconds and clears the pending mismatch; any
 other nonzero k becomes the pending one. A seconds step is sec = 16·k (modulo 2^48),
-ns = 0, frac = 0, and leaves e, the medians and PBO unchanged. PBO seconds wrap modulo
+ns = 0, frac = 0, and leaves e, the medians, the offset means and PBO unchanged. PBO seconds wrap modulo
 2^49. A servo step of an offset x is normalized as sec = floor(x / 10^9·2^16) (-8 to 7),
 the ns and 16 fraction bits below it, and the fraction padded with 24 zero bits.
 
@@ -181,19 +190,17 @@ after the update's response, in parallel with the word transfer.
      - 1
      - 36
    * - LOOP_SWITCH
-     - 14
-     - 50
+     - 11
+     - 47
    * - switch word to the counter
      - 1
-     - 51
+     - 48
    * - return to the boundary
      - 1
-     - 52
+     - 49
 
 The total is 25 cycles plus the loop filter's update and switch latencies (see Loop
-filter, Latency): 25 + 13 + 14 = 52 cycles, 12 below the budget. The switch takes 14
-cycles only when software has changed Kp of the current gain set during the update and
-u is not zero; otherwise it takes 11 and the message 49 cycles. The other messages take
+filter, Latency): 25 + 13 + 11 = 49 cycles, 15 below the budget. The other messages take
 less:
 
 .. list-table::
@@ -210,20 +217,22 @@ less:
    * - accepted source sample, no lock change
      - 37
    * - real step in TRACK (with the switch to the acquisition gains)
-     - 41 (38 with a switch of 11 cycles)
+     - 38
 
 The servo checker asserts the budget on every message (a_message_budget in
 dnd_servo_chk). It is bound in the servo's unit testbench (dv/unit/servo, run by make
-test), whose loop filter answers with the latencies above; its track test changes Kp during
-updates, so the 14-cycle switch and the 52-cycle message are exercised. A boundary step adds
+test), whose loop filter answers with the latencies above, so the 49-cycle message is
+exercised by every lock change. A boundary step adds
 17 cycles of normalization, the step handshake, the bus latency and 15 cycles of GATE_ADJUST. A
 build-out takes 21 cycles, the first of which checks that the selector took the commit.
 
 Quality
 ~~~~~~~
 
-The quality sent in our own broadcasts follows the mode, with q the last quality
-received from the current (or, in HOLDOVER, the last) source:
+The quality sent in our own broadcasts follows the mode. q is taken from each time
+message of the current source that the servo handles in ACQUIRE or TRACK (15 after
+reset), so after a selection it changes with the new source's first message, and in
+HOLDOVER it keeps the last source's value:
 
 .. list-table::
    :header-rows: 1

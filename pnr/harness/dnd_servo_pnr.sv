@@ -41,12 +41,12 @@ module dnd_servo_pnr
     output gate_op_e gate_req_op,
     output logic [PORT_W-1:0] gate_req_port,
     output logic signed [OFS_W-1:0] gate_req_value,
-    output logic [PORT_W-1:0] gate_med_port,
+    output logic [PORT_W-1:0] gate_mean_port,
     input logic gate_resp_valid,
     input logic gate_resp_accept,
     input logic gate_resp_live,
     input logic gate_resp_real_step,
-    input logic signed [OFS_W-1:0] gate_median,
+    input logic signed [OFS_W-1:0] gate_mean,
     output logic loop_req_valid,
     output loop_op_e loop_req_op,
     output logic loop_req_track,
@@ -139,12 +139,12 @@ module dnd_servo_pnr
   assign gate_req_op = gate.req_op;
   assign gate_req_port = gate.req_port;
   assign gate_req_value = gate.req_value;
-  assign gate_med_port = gate.med_port;
+  assign gate_mean_port = gate.mean_port;
   assign gate.resp_valid = gate_resp_valid;
   assign gate.resp_accept = gate_resp_accept;
   assign gate.resp_live = gate_resp_live;
   assign gate.resp_real_step = gate_resp_real_step;
-  assign gate.median = gate_median;
+  assign gate.mean = gate_mean;
 
   dnd_loop_if loop ();
   assign loop_req_valid = loop.req_valid;

@@ -13,15 +13,15 @@ interface dnd_gate_if;
   logic                     resp_live;
   logic                     resp_real_step;
 
-  logic        [PORT_W-1:0] med_port;
-  logic signed [ OFS_W-1:0] median;
+  logic        [PORT_W-1:0] mean_port;
+  logic signed [ OFS_W-1:0] mean;
 
   modport servo(
-      output req_valid, req_op, req_port, req_value, med_port,
-      input resp_valid, resp_accept, resp_live, resp_real_step, median
+      output req_valid, req_op, req_port, req_value, mean_port,
+      input resp_valid, resp_accept, resp_live, resp_real_step, mean
   );
   modport gate(
-      input req_valid, req_op, req_port, req_value, med_port,
-      output resp_valid, resp_accept, resp_live, resp_real_step, median
+      input req_valid, req_op, req_port, req_value, mean_port,
+      output resp_valid, resp_accept, resp_live, resp_real_step, mean
   );
 endinterface

@@ -185,14 +185,14 @@ module dnd_outlier_gate #(
   logic is_warmup8;
 
   assign req_index = gate.req_port[PORT_INDEX_W-1:0];
-  assign med_index = gate.med_port[PORT_INDEX_W-1:0];
+  assign med_index = gate.mean_port[PORT_INDEX_W-1:0];
 
   if (PORT_INDEX_W < PORT_W) begin : g_narrow_ports
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_port_bits;
     assign unused_port_bits = ^{
         gate.req_port[PORT_W-1:PORT_INDEX_W],
-        gate.med_port[PORT_W-1:PORT_INDEX_W]
+        gate.mean_port[PORT_W-1:PORT_INDEX_W]
     };
     /* verilator lint_on UNUSEDSIGNAL */
   end
@@ -504,7 +504,7 @@ module dnd_outlier_gate #(
 
   // Median port for build-out and the seconds check
   always_ff @(posedge clk) begin
-    gate.median <= median_rec[med_index];
+    gate.mean <= median_rec[med_index];
   end
 
 endmodule

@@ -231,7 +231,7 @@ module dnd_servo #(
       .path_delay (csr.port_cfg[msg_index].path_delay),
       .pbo        (pbo),
       .pbo16      (pbo16),
-      .median     (gate.median),
+      .median     (gate.mean),
       .carried_sec(msg_seconds.sec),
       .done       (sec_done),
       .step_req   (sec_step),
@@ -394,7 +394,7 @@ module dnd_servo #(
           if (!msg_epoch_ok) begin
             events.epoch_drop <= 1'b1;
           end else if (msg_port_enabled && msg_seconds.msg_type == MSG_SECONDS && msg_is_source) begin
-            gate.med_port <= src_port;
+            gate.mean_port <= src_port;
             state <= ST_SEC_MEDIAN;
           end
         end
@@ -612,7 +612,7 @@ module dnd_servo #(
             events.select_change <= 1'b1;
             src_valid <= 1'b1;
             src_port <= new_port;
-            gate.med_port <= new_port;
+            gate.mean_port <= new_port;
             if (mode == MODE_FREE_RUN) begin
               commit_kind <= COMMIT_FIRST;
               mode <= MODE_ACQUIRE;
@@ -624,7 +624,7 @@ module dnd_servo #(
               state <= ST_MED_B;
             end else begin
               commit_kind <= COMMIT_SWITCH;
-              gate.med_port <= src_port;
+              gate.mean_port <= src_port;
               state <= ST_MED_A;
             end
           end
@@ -636,8 +636,8 @@ module dnd_servo #(
         end
 
         ST_MED_A_TAKE: begin
-          median_a <= gate.median;
-          gate.med_port <= new_port;
+          median_a <= gate.mean;
+          gate.mean_port <= new_port;
           state <= ST_MED_B;
         end
 
@@ -646,9 +646,9 @@ module dnd_servo #(
         end
 
         ST_MED_B_TAKE: begin
-          median_b <= gate.median;
+          median_b <= gate.mean;
           if (commit_kind == COMMIT_FIRST) begin
-            abs_in <= gate.median;
+            abs_in <= gate.mean;
             abs_return <= RET_FIRST_STEP;
             state <= ST_ABS_LO;
           end else begin

@@ -8,13 +8,13 @@ module eq_outlier_gate
     input  gate_op_e                 req_op,
     input  logic        [PORT_W-1:0] req_port,
     input  logic signed [ OFS_W-1:0] req_value,
-    input  logic        [PORT_W-1:0] med_port,
+    input  logic        [PORT_W-1:0] mean_port,
     input  gate_cfg_t                gate_cfg,
     output logic                     resp_valid,
     output logic                     resp_accept,
     output logic                     resp_live,
     output logic                     resp_real_step,
-    output logic signed [ OFS_W-1:0] median
+    output logic signed [ OFS_W-1:0] mean
 );
 
   dnd_gate_if gate ();
@@ -24,7 +24,7 @@ module eq_outlier_gate
   assign gate.req_op = req_op;
   assign gate.req_port = req_port;
   assign gate.req_value = req_value;
-  assign gate.med_port = med_port;
+  assign gate.mean_port = mean_port;
   assign csr.gate_cfg = gate_cfg;
 
   dnd_outlier_gate u_dut (
@@ -38,6 +38,6 @@ module eq_outlier_gate
   assign resp_accept = gate.resp_accept;
   assign resp_live = gate.resp_live;
   assign resp_real_step = gate.resp_real_step;
-  assign median = gate.median;
+  assign mean = gate.mean;
 
 endmodule

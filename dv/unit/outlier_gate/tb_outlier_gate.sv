@@ -98,9 +98,9 @@ module tb_outlier_gate #(
   endtask
 
   task automatic read_median(input int port, output longint value);
-    gate_if.med_port <= PORT_W'(port);
+    gate_if.mean_port <= PORT_W'(port);
     repeat (MedianSettle) @(posedge clk);
-    value = longint'(gate_if.median);
+    value = longint'(gate_if.mean);
   endtask
 
   initial begin
@@ -128,7 +128,7 @@ module tb_outlier_gate #(
     gate_if.req_op = GATE_SAMPLE;
     gate_if.req_port = '0;
     gate_if.req_value = '0;
-    gate_if.med_port = '0;
+    gate_if.mean_port = '0;
     csr_if.gate_cfg = '0;
     apply_reset();
 
