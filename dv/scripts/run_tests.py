@@ -219,7 +219,7 @@ def submit_runs(pool, runs, args, build):
     for done in concurrent.futures.as_completed(builds):
         key, ok, seconds, log, binary = done.result()
         print(f"{'BUILT' if ok else 'BROKEN':6} {build_name(key)} {seconds:7.1f} s  "
-              f"{log.relative_to(ROOT)}", flush=True)
+              f"{os.path.relpath(log, ROOT)}", flush=True)
         for run in groups[key]:
             if ok:
                 yield pool.submit(run_one, run, [str(binary)] + verilator_args(run, coverage),
@@ -280,7 +280,7 @@ def main():
             else:
                 failed += 1
                 state = "FAIL"
-            print(f"{state:6} {tag} {seconds:7.1f} s  {log.relative_to(ROOT)}", flush=True)
+            print(f"{state:6} {tag} {seconds:7.1f} s  {os.path.relpath(log, ROOT)}", flush=True)
 
     print(f"known issues failing: {known_failed}")
     print(f"wall clock: {time.time() - start:.0f} s")
