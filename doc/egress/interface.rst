@@ -263,6 +263,14 @@ write is refused with SLVERR while a commit is in check or pending, unless the s
 also sets CANCEL, in which case the cancel is applied first and the commit then starts
 afresh. A COMMIT on a DISABLED port gets SLVERR.
 
+The registers see a swap three cycles after the cycle t in which the time inputs show its
+crossing sample. A CANCEL, alone or with COMMIT, or a write that clears ENABLE acts before
+the swap when its bvalid rises in cycle t + 2 or earlier, and the swap then does not
+happen. With bvalid from t + 3 the swap has happened. The lock of the swapped commit
+holds through t + 5. A write to a locked register or to a list entry with its bvalid up
+to t + 5 gets SLVERR, and from t + 6 the locked registers and the new edit bank take
+writes.
+
 Jumps
 -----
 
@@ -316,8 +324,10 @@ to BYTE_TIME or OVERHEAD applies to every grant and drop from the fifth cycle af
 bvalid, and a write to VC_PRIORITY from the second. Grants and drops before that may
 still use the old value.
 
-The window of a VC is how long it stays open from a sample, as the port knows it then.
-It is the least of these, each found only where it applies, and saturates at
+The window of a VC is the time from a sample to the end of the VC's current open run,
+or, if the VC is closed at the sample, to the end of the run that it starts at the next
+entry start (that start itself when it stays closed), as the port knows it then. It is
+the least of these, each found only where it applies, and saturates at
 2^17 - 1 ns:
 
 * RUNNING: the rest of the current entry, plus run(next, v) in ns if v is open in the
@@ -365,14 +375,16 @@ is used up to eight cycles later, and the run table rounds every run down to its
 So a head that is not dropped fits the window at the start of its VC's longest run, and
 one that is dropped would fit no window, or one only a few ns wider than it. For
 example, with a 16 ns unit and a longest run of 1,008 ns, heads up to 896 ns are kept.
-The drop rule uses the longest runs of the list that gate_mask shows, so no drop is
-given in the four cycles after a swap or a resumption. Drops apply in
-RUNNING, SAFE_ANCHOR and SAFE_READY while the port has a running list (a port that was
-FIRST before a jump has none), need neither an open gate nor link_ready, count in
-DROPS and set the DROP cause. A VC that is closed in the whole list (longest run 0)
-keeps its frames, and so does one with an endless or saturated run. A drop needs the
-frame's own duration, so it comes at the earliest four cycles after the frame is first
-seen. A head that is due for a drop is dropped even when it would fit its current window.
+The drop rule uses the longest runs of the list that gate_mask shows. With s the cycle in
+which the time inputs show the sample of a swap or a resumption, no drop is given in
+cycles s + 4 to s + 9, and from s + 10 drops use the longest runs of the list that
+started. Drops apply in RUNNING, SAFE_ANCHOR and SAFE_READY while the port has a running
+list (a port that was FIRST before a jump has none), need neither an open gate nor
+link_ready, count in DROPS and set the DROP cause. A VC that is closed in the whole list
+(longest run 0) keeps its frames, and so does one with an endless or saturated run. A
+drop needs the frame's own duration, so it comes at the earliest four cycles after the
+frame is first seen. A head that is due for a drop is dropped even when it would fit its
+current window.
 
 Among the VCs eligible for a grant or a drop the highest VC_PRIORITY wins. Among equal
 priorities the first VC after the last one granted or dropped, in increasing order and
@@ -384,9 +396,11 @@ cycle while some VC stays eligible.
 The selector ranks the VCs one cycle ahead, on the heads, gates and enables of that cycle
 and the frames in flight of the next, and the winner goes in the next cycle if its head is
 still valid and, for a grant, its gate is still open, the link is ready and fewer than
-four frames are in flight. A VC whose gate opens therefore takes part in the ranking from
-the cycle after the opening, and in the cycle of the opening a VC of lower rank can still
-go. When the winner's gate closes in the grant cycle, nothing goes in that cycle.
+four frames are in flight. With four frames in flight in the next cycle no grant is
+ranked, so a due drop of lower priority goes. A VC whose gate opens therefore takes part
+in the ranking from the cycle after the opening, and in the cycle of the opening a VC of
+lower rank can still go. When the winner's gate closes in the grant cycle, nothing goes
+in that cycle.
 
 Frames in flight and overruns
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -526,15 +540,17 @@ Port block (offsets from the block's base):
 
 The edit bank is the physical bank that is not RUN_BANK. RUN_BANK is 0 after reset
 and toggles at every swap. "Locked" registers, and list entries of the edit bank, get
-SLVERR and keep their value from the COMMIT write until the commit is refused, swapped in
-or cancelled. A write to an entry of the running bank always gets SLVERR. Entries are
+SLVERR and keep their value while a commit holds the lock, which Schedule changes
+describes. A write to an entry of the running bank always gets SLVERR. Entries are
 not reset, so software writes every entry of a list before committing it. Registers of a
 port at or above NUM_PORTS, and GRANTS of a VC at or above NUM_VCS, are unmapped.
 
 A COMMIT is checked against CTRL.ENABLE as the same write leaves it. One write of
 ENABLE and COMMIT to a DISABLED port therefore enables it and starts the commit, and a
 write that sets COMMIT and clears ENABLE gets SLVERR. STATUS.ENTRY reads as zero outside
-RUNNING. The priority fields of VCs at or above NUM_VCS read as zero and ignore writes.
+RUNNING, and it shows a new entry within eight cycles of the cycle in which the time
+inputs first show a value at or past the entry's start. The priority fields of VCs at or
+above NUM_VCS read as zero and ignore writes.
 
 A write takes effect in the cycle in which its bvalid rises, and COMMIT and CANCEL reach
 the units as one-cycle commands in that cycle. A write with no strobe set changes
@@ -544,9 +560,11 @@ cycles after the handshake at the earliest. A list entry access waits for the li
 and a list write that leaves some strobes clear reads the entry first and writes the
 merged entry.
 
-Counters are 32 bits and stay at 2^32 - 1 once there. A write with any strobe set
-clears a counter, and an event in the cycle of the clear is lost. SHORT adds the number
-of short intervals of a passed commit. IRQ_STATUS bits are sticky and cleared by writing
+Counters are 32 bits and stay at 2^32 - 1 once there. A drop or overrun is counted and
+sets its cause two cycles after the cycle of its grant_valid or link_done, and irq rises
+in the cycle after that when the cause is enabled. A write with any strobe set clears a
+counter, and an event in the cycle of the clear is lost. SHORT adds the number of short
+intervals of a passed commit. IRQ_STATUS bits are sticky and cleared by writing
 one; an event in the cycle of the clearing write keeps its bit set. irq is registered
 and is high in the cycle after any port has a bit of IRQ_STATUS & IRQ_ENABLE set.
 
@@ -625,15 +643,22 @@ Where requests meet
   to an entry is a read and a write of its RAM word, and only the bus writes the list
   RAM, so the pair is never split by another writer.
 * A second commit waits for the first to end unless its write also cancels the first. A
-  cancel in the cycle of the swap is too late, so the swap happens and the cancel finds
-  nothing to cancel. The COMMIT of that write then commits the edit bank as the swap leaves
-  it, which holds the list that was running before, just as a COMMIT written after the
-  CANCEL would. The lock belongs to this new commit, and the refusal or swap of the one it
-  replaced does not release it.
+  cancel with its bvalid up to two cycles after the cycle in which the time inputs show a
+  swap's crossing sample wins and there is no swap. From three cycles after that cycle the
+  cancel is too late, so the swap happens and the cancel finds nothing to cancel. The
+  COMMIT of that write then commits the edit bank as the swap leaves it, which holds the
+  list that was running before, just as a COMMIT written after the CANCEL would. The lock
+  belongs to this new commit, and the refusal or swap of the one it replaced does not
+  release it.
 * A jump during an anchor restarts it. A jump sample never swaps, so a swap due on that
   sample waits for the re-anchored pending grid.
 * A drop and a grant of the same port go by rank, one per cycle.
-* CTRL writes that clear ENABLE in the cycle of a swap win: the port is DISABLED.
+* A CTRL write that clears ENABLE with its bvalid up to two cycles after the cycle in
+  which the time inputs show a swap's crossing sample wins. The port is DISABLED and the
+  swap does not happen (RUN_BANK, SWAPS and the SWAP cause are unchanged).
+* The lock of a swapped commit ends five cycles after the cycle in which the time inputs
+  show its crossing sample. Locked registers and list entries get SLVERR with bvalid up
+  to then and take writes from the next cycle, list entries only in the new edit bank.
 * An event counted in the cycle of a counter clear is lost; an interrupt cause set in the
   cycle of its clearing write stays set.
 
