@@ -109,6 +109,7 @@ model-selftest:
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider .
 	cd dv/model && $(PYTHON) check_bandwidth.py
 	cd dv/model && $(PYTHON) dnd_float_model.py
+	cd dv/model && $(PYTHON) check_failover.py
 
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for build in $(BUILDS); do \

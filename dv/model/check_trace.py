@@ -2,6 +2,7 @@
 """Replays a top-level trace through the reference model and checks it per update."""
 
 import argparse
+import copy
 import os
 import sys
 
@@ -29,7 +30,7 @@ REPLAY_RANK = {kind: rank for rank, kind in enumerate(REPLAY_ORDER)}
 # TE is the time error modulo 16 s, in ps
 TE_SPAN_PS = 16 * 10**12
 
-# request to response, in cycles; loop filter figures per request from m.LoopLatency
+# request to response, in cycles; loop filter figures from m.LOOP_LATENCY
 # GATE_ADJUST walks one record per port after a six-cycle pipeline
 GATE_ADJUST_BASE = 6
 
@@ -109,7 +110,7 @@ class Checker:
         self.last_lrsp = None
         self.freq_owed = False
         self.loop_request = None
-        self.loop_timing = m.LoopLatency()
+        self.loop = m.LoopFilter()
         self.gate_request = None
         self.commit_pending = False
         self.commit_clock = None
@@ -309,17 +310,37 @@ class Checker:
         if self.freq_owed:
             self.mismatch(f"LREQ {fields} before the word of the last response went to the "
                           f"counter")
-        # gains as read on the request cycle
-        cycles = None
-        if op in m.LOOP_LATENCY:
-            cycles = self.loop_timing.request(op, track, u, self.servo.regs.loop_config())
-        self.loop_request = (op, self.clock, cycles)
+        self.loop_request = (op, self.clock, m.LOOP_LATENCY.get(op))
+        index = self.find("LREQ", op)
+        if index is not None:
+            self.quote_loop(self.expected[index].fields)
         if op == m.LOOP_UPDATE:
             self.take("LREQ", (op, track, u), op)
         elif op == m.LOOP_SWITCH:
             self.take("LREQ", (op, track, None), op)
         else:
             self.take("LREQ", (op, None, None, load), op)
+
+    def quote_loop(self, request):
+        """Form the response of a predicted request with the gains and clamp of its own
+        cycle, which a register write may have changed since the message arrived."""
+        op, track, u = request[:3]
+        load = request[3] if op == m.LOOP_LOAD else 0
+        self.loop.cfg = self.servo.regs.loop_config()
+        res = self.loop.request(op, track, u, load)
+        index = self.find("LRSP")
+        if index is not None:
+            self.expected[index].fields = (res.freq, res.integ, int(res.clamp_hi),
+                                           int(res.clamp_lo))
+        index = self.find("HSAMP")
+        if op == m.LOOP_UPDATE and index is not None:
+            self.expected[index].fields = (res.integ,)
+
+    def sync_loop(self):
+        """The servo model goes on from the loop state of the requests seen so far."""
+        if self.find("LREQ") is None:
+            self.servo.loop = copy.copy(self.loop)
+            self.servo.loop.cfg = self.servo.regs.loop_config()
 
     def on_lrsp(self, fields):
         if self.loop_request is None:
@@ -531,6 +552,7 @@ class Checker:
         self.end_cycle()
 
     def dispatch(self, kind, fields):
+        self.sync_loop()
         handlers = {
             "BUS_STEP": self.on_bus_step, "MSG": self.on_msg, "GREQ": self.on_greq,
             "GRSP": self.on_grsp, "LREQ": self.on_lreq, "LRSP": self.on_lrsp,

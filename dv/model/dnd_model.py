@@ -16,10 +16,12 @@ INTEG_MIN = -(1 << 63)
 INTEG_MAX = (1 << 63) - 1
 P_LIMIT = 1 << 40
 FRAC_W = 40
+SEC_W = 48
 FREQ_NOM = 0x1AA_AAAA_AAAB
 CLAMP_MAX = 366_503_876
 RUN_MAX = 15
 WARMUP_MAX = 255
+MEAN_COUNT_MAX = 31
 
 CRC_POLY = 0x2F
 CRC_INIT = 0xFF
@@ -195,12 +197,20 @@ class Tracker:
     run: int = 0
     miss: bool = False
     count: int = 0
+    mean: int = 0
+    mean_count: int = 0
     median_known: bool = False
     anchor_known: bool = False
+    mean_known: bool = False
+
+
+def mean_shift(count):
+    """Weight of a new sample in the offset mean: 2^-g after count samples."""
+    return min((count + 1).bit_length() - 1, 5)
 
 
 class OutlierGate:
-    """Per-port running median trackers with run detection."""
+    """Per-port running median trackers with run detection and offset means."""
 
     def __init__(self, ports=8, cfg=None):
         self.cfg = cfg if cfg is not None else GateConfig()
@@ -219,16 +229,29 @@ class OutlierGate:
         for rec in self.records:
             rec.median = wrap(rec.median - delta)
             rec.anchor = wrap(rec.anchor - delta)
+            rec.mean = wrap(rec.mean - delta)
 
     def threshold(self, dev):
         cfg = self.cfg
         return max(min((cfg.k * dev) >> 2, DIST_MAX), cfg.floor)
+
+    @staticmethod
+    def restart_mean(rec, e):
+        rec.mean = e
+        rec.mean_count = 0
+        rec.mean_known = True
+
+    @staticmethod
+    def add_to_mean(rec, e):
+        rec.mean = wrap(rec.mean + asr(wrap(e - rec.mean), mean_shift(rec.mean_count)))
+        rec.mean_count = min(rec.mean_count + 1, MEAN_COUNT_MAX)
 
     def sample(self, port, e):
         cfg = self.cfg
         rec = self.records[port]
         r = wrap(e - rec.median)
         a = min(abs(r), DIST_MAX)
+        within = a <= self.threshold(rec.dev)
 
         # Start and warm-up
         if rec.count == 0 or rec.count < cfg.warmup:
@@ -236,9 +259,12 @@ class OutlierGate:
                 rec.median = e
                 rec.dev = cfg.d_init
                 rec.median_known = True
+                self.restart_mean(rec, e)
             else:
                 rec.median = wrap(rec.median + asr(r, 2))
                 rec.dev = rec.dev + asr(a - rec.dev, 2)
+                if within:
+                    self.add_to_mean(rec, e)
             rec.dev = saturate(rec.dev, 1, DIST_MAX)
             rec.count = min(rec.count + 1, WARMUP_MAX)
             rec.run = 0
@@ -246,7 +272,7 @@ class OutlierGate:
             return GateResult(True, True, False)
 
         # Judged sample
-        rejected = a > self.threshold(rec.dev)
+        rejected = not within
         step = min(a, max(rec.dev >> 3, 1))
         if r > 0:
             rec.median = wrap(rec.median + step)
@@ -260,6 +286,7 @@ class OutlierGate:
         rec.count = min(rec.count + 1, WARMUP_MAX)
 
         if not rejected:
+            self.add_to_mean(rec, e)
             rec.run = 0
             rec.miss = False
             return GateResult(True, True, False)
@@ -281,6 +308,7 @@ class OutlierGate:
                 rec.count = 1
                 rec.run = 0
                 rec.miss = False
+                self.restart_mean(rec, e)
                 return GateResult(False, True, True)
             return GateResult(False, True, False)
         if rec.run < 2 or rec.miss:
@@ -339,40 +367,6 @@ def integ_term(u, ki):
 
 # request to response, in cycles
 LOOP_LATENCY = {LOOP_UPDATE: 13, LOOP_SWITCH: 11, LOOP_LOAD: 5}
-# switch when Kp of the current set differs from the Kp of the kept P and u_last != 0
-LOOP_SWITCH_KP_CHANGED = 14
-
-
-class LoopLatency:
-    """Loop filter latency per request: tracks the Kp (mant, shift) of the kept P."""
-
-    def __init__(self):
-        self.reset()
-
-    def reset(self):
-        self.kept_kp = None
-        self.u_last = 0
-        self.track = False
-
-    def request(self, op, track, u, cfg):
-        """Cycles from req_valid to resp_valid, with cfg as read on the request cycle."""
-        if op == LOOP_UPDATE:
-            kp, _ = cfg.gains(track)
-            self.kept_kp = Gain(kp.mant, kp.shift)
-            self.u_last = u
-            self.track = bool(track)
-            return LOOP_LATENCY[op]
-        if op == LOOP_LOAD:
-            # a load clears the kept P and the last input
-            self.kept_kp = None
-            self.u_last = 0
-            return LOOP_LATENCY[op]
-        kp_cur, _ = cfg.gains(self.track)
-        changed = self.u_last != 0 and self.kept_kp != Gain(kp_cur.mant, kp_cur.shift)
-        kp_new, _ = cfg.gains(track)
-        self.kept_kp = Gain(kp_new.mant, kp_new.shift)
-        self.track = bool(track)
-        return LOOP_SWITCH_KP_CHANGED if changed else LOOP_LATENCY[op]
 
 
 class LoopFilter:
@@ -380,12 +374,9 @@ class LoopFilter:
 
     def __init__(self, cfg=None):
         self.cfg = cfg if cfg is not None else LoopConfig()
-        self.timing = LoopLatency()
         self.reset()
 
     def reset(self):
-        self.timing.reset()
-        self.latency = None
         self.integ = 0
         self.u_last = 0
         self.track = False
@@ -409,7 +400,6 @@ class LoopFilter:
         return LoopResult(self.freq, self.integ, self.clamp_hi, self.clamp_lo)
 
     def update(self, u, track):
-        self.latency = self.timing.request(LOOP_UPDATE, track, u, self.cfg)
         kp, ki = self.cfg.gains(track)
         p = prop_term(u, kp)
         d_i = integ_term(u, ki)
@@ -424,7 +414,6 @@ class LoopFilter:
         return self._result()
 
     def load(self, value):
-        self.latency = self.timing.request(LOOP_LOAD, None, 0, self.cfg)
         limit = self.clamp() << 32
         # A load cut at the clamp reports it, so that holdover stops extrapolating past it
         self.integ = saturate(value, -limit, limit)
@@ -435,13 +424,9 @@ class LoopFilter:
         return self._result()
 
     def switch(self, track):
-        self.latency = self.timing.request(LOOP_SWITCH, track, 0, self.cfg)
-        kp_old, _ = self.cfg.gains(self.track)
-        kp_new, _ = self.cfg.gains(track)
-        moved = (prop_term(self.u_last, kp_old) - prop_term(self.u_last, kp_new)) << 32
-        self.integ = saturate(self.integ + moved, INTEG_MIN, INTEG_MAX)
+        kp, _ = self.cfg.gains(track)
         self.track = bool(track)
-        f_unc = FREQ_NOM + (self.integ >> 32) + prop_term(self.u_last, kp_new)
+        f_unc = FREQ_NOM + (self.integ >> 32) + prop_term(self.u_last, kp)
         self.freq, self.clamp_hi, self.clamp_lo = self._limit(f_unc)
         return self._result()
 
@@ -584,16 +569,18 @@ def own_quality(mode, q, hold_fill):
     return 14
 
 
-def seconds_mismatch(seconds_carried, arrival, path_delay, pbo, median):
+def seconds_mismatch(seconds_carried, arrival, path_delay, pbo, mean):
     """Seconds check: k for a full-seconds message.
 
-    arrival is (sec, ns, frac16), pbo the full build-out offset and median the
-    tracker median of the current source.
+    arrival is (sec, ns, frac16), pbo the full build-out offset and mean the offset
+    mean of the current source's tracker.
     """
     t_a = ((arrival[0] * NS_PER_SEC + arrival[1]) << 16) + arrival[2]
-    estimate = t_a - path_delay + pbo_to_raw(pbo) + wrap(median - pbo16(pbo))
+    estimate = t_a - path_delay + pbo_to_raw(pbo) + wrap(mean - pbo16(pbo))
     s_e = estimate // (NS_PER_SEC << 16)
-    return (seconds_carried - s_e + 8) // 16
+    # both are times of day modulo 2^48 s
+    difference = to_signed(seconds_carried - s_e, SEC_W)
+    return (difference + 8) // 16
 
 
 def time_error_share(errors_ps, limit_ps=4000):
@@ -791,34 +778,34 @@ class Servo:
         if port != self.src or self.mode not in (MODE_ACQUIRE, MODE_TRACK):
             return
         k = seconds_mismatch(msg.sec, stamp, self.path_delay(port), self.pbo,
-                             self.gate.records[port].median)
+                             self.gate.records[port].mean)
         if k == 0:
             self.pending_k = 0
         elif k == self.pending_k:
             self.pending_k = 0
-            self.request_step(step_from_frac40((16 * k * NS_PER_SEC) << FRAC_W), out,
-                              "seconds check", adjust=0)
+            self.request_step((to_signed(16 * k, SEC_W), 0, 0), out, "seconds check",
+                              adjust=0)
         else:
             self.pending_k = k
 
     def commit(self, port, out):
         """The selector took a commit naming port."""
-        median = self.gate.records[port].median
+        mean = self.gate.records[port].mean
         if self.mode == MODE_FREE_RUN:
             self.pbo = (0, 0, 0)
             self.load(free_run_integ(self.regs.free_freq()), out, "first selection")
-            if self.exceeds_step_threshold(median):
-                self.request_step(step_from_raw(median), out, "first selection")
+            if self.exceeds_step_threshold(mean):
+                self.request_step(step_from_raw(mean), out, "first selection")
             self.src = port
             self.set_mode(MODE_ACQUIRE, out, "first selection")
         elif self.mode == MODE_HOLDOVER:
-            self.pbo = pbo_from_raw(pbo_to_raw(self.pbo) + wrap(median - pbo16(self.pbo)))
+            self.pbo = pbo_from_raw(pbo_to_raw(self.pbo) + wrap(mean - pbo16(self.pbo)))
             out.append(Expected("HCLEAR", (), "leaving holdover"))
             self.src = port
             self.set_mode(MODE_ACQUIRE, out, "leaving holdover")
         else:
-            old = self.gate.records[self.src].median if self.src is not None else 0
-            self.pbo = pbo_from_raw(pbo_to_raw(self.pbo) + wrap(median - old))
+            old = self.gate.records[self.src].mean if self.src is not None else 0
+            self.pbo = pbo_from_raw(pbo_to_raw(self.pbo) + wrap(mean - old))
             self.src = port
             out.append(Expected("MODE", self.mode_fields(), "switchover", required=False))
 

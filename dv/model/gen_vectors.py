@@ -56,30 +56,30 @@ class GateWriter:
         self.lines.append(f"C {cfg.k} {cfg.warmup} {cfg.run_len} {cfg.floor} {cfg.run_tol} "
                           f"{cfg.d_init}")
 
-    def median(self, port):
+    def mean(self, port):
         rec = self.gate.records[port]
-        if rec.median_known:
-            self.lines.append(f"M {port} {rec.median}")
+        if rec.mean_known:
+            self.lines.append(f"M {port} {rec.mean}")
 
     def sample(self, port, e):
         e = m.wrap(e)
         res = self.gate.sample(port, e)
         self.lines.append(f"Q {m.GATE_SAMPLE} {port} {e} {int(res.accept)} {int(res.live)} "
                           f"{int(res.real_step)}")
-        self.median(port)
+        self.mean(port)
         return res
 
     def restart(self, port):
         self.gate.restart(port)
         self.lines.append(f"Q {m.GATE_RESTART} {port} 0 0 0 0")
-        self.median(port)
+        self.mean(port)
 
     def adjust(self, delta):
         delta = m.wrap(delta)
         self.gate.adjust(delta)
         self.lines.append(f"Q {m.GATE_ADJUST} 0 {delta} 0 0 0")
         for port in range(len(self.gate.records)):
-            self.median(port)
+            self.mean(port)
 
 
 def gate_directed(w):
@@ -102,6 +102,24 @@ def gate_directed(w):
     port = w.fresh(3)
     for i in range(300):
         w.sample(port, base + (i % 7) * 3 * NS)
+
+    w.section("mean")
+    w.config(k=16, warmup=4, run_len=3, floor=20 * NS, run_tol=50 * NS, d_init=4 * NS)
+    # delayed messages in warm-up move the median but not the mean
+    port = w.fresh(0)
+    for i, delay in enumerate((0, 0, 3_000, 0, 0, 5_000, 0, 0, 0)):
+        w.sample(port, base + (i % 3) * NS + delay * NS)
+    # every weight from 1 to 1/32, with jitter of both signs
+    port = w.fresh(1)
+    for i in range(40):
+        w.sample(port, -base + ((i * 7) % 17 - 8) * NS + i)
+    for i in range(3):
+        w.sample(port, -base + 700 * NS)
+    w.adjust(3 * NS + 5)
+    for i in range(4):
+        w.sample(port, -base + 697 * NS - 5 + i)
+    w.restart(port)
+    w.sample(port, base)
 
     w.section("reject")
     w.config(k=16, warmup=4, run_len=4, floor=100 * NS, run_tol=50 * NS, d_init=20 * NS)
@@ -399,7 +417,7 @@ def loop_directed(w):
     w.switch(1)
     w.update(-(1 << 30), track=1)
     w.switch(0)
-    # moving the whole P = 2^40 into I saturates the integrator
+    # P saturated at 2^40 with one set and 0 with the other
     w.config(kp_acq=(0xFFFF, 0), kp_trk=(0, 0), ki_acq=(0, 0), ki_trk=(0, 0))
     w.update(1 << 30)
     w.switch(1)
@@ -407,46 +425,46 @@ def loop_directed(w):
     w.update(-(1 << 30))
     w.switch(1)
 
-    # switch latency: Kp of the current set against the Kp of the kept P (comments: cycles)
+    # gain writes between an update and the switches after it
     w.section("switch_kp")
     w.config(kp_acq=(0xC000, 16), ki_acq=(0x8000, 30), kp_trk=(0x3000, 20),
              ki_trk=(0x8000, 34), clamp=m.CLAMP_MAX)
     w.update(300 * NS)
     w.config(kp_acq=(0xC400, 16))  # current set, mantissa
-    w.switch(1)  # 14
+    w.switch(1)
     w.update(-40 * NS, track=1)
     w.config(kp_trk=(0x3000, 21))  # current set, shift
-    w.switch(0)  # 14
+    w.switch(0)
     w.config(kp_acq=(0xC400, 17))
-    w.switch(0)  # 14, same set
-    w.switch(1)  # 11, kept P from that switch
+    w.switch(0)
+    w.switch(1)
     w.config(kp_trk=(0x3000, 21))  # rewrite, same value
-    w.switch(0)  # 11
+    w.switch(0)
     w.config(kp_trk=(0x1000, 19))  # other set
-    w.switch(1)  # 11
+    w.switch(1)
     w.config(kp_trk=(0x2000, 19))
     w.config(kp_trk=(0x1000, 19))  # changed and restored
-    w.switch(0)  # 11
+    w.switch(0)
     w.config(kp_acq=(0x6200, 16))  # same gain, other encoding
-    w.switch(1)  # 14
+    w.switch(1)
     w.config(kp_trk=(0xFFFF, 1))
     w.update(m.U_MIN, track=1)
     w.config(kp_trk=(0xFFFF, 0))  # P saturated with either Kp
-    w.switch(0)  # 14
+    w.switch(0)
     w.update(1, track=0)
     w.config(kp_acq=(0x0001, 63))  # P is 0 with either Kp
-    w.switch(1)  # 14
+    w.switch(1)
     w.config(kp_trk=(0x5555, 20))
     w.load(9 << 32)
-    w.switch(0)  # 11, a load clears the kept P
+    w.switch(0)
     w.update(0)
     w.config(kp_acq=(0x1234, 18))
-    w.switch(1)  # 11, u_last = 0
+    w.switch(1)
     w.update(5 * NS, track=1)
     w.config(kp_acq=(0x4321, 18))
     w.reset()
     w.config(kp_trk=(0x4000, 18))
-    w.switch(1)  # 11, after reset
+    w.switch(1)
 
     w.section("shifts")
     for shift in (0, 1, 31, 32, 33, 47, 48, 62, 63):
@@ -534,7 +552,7 @@ def main():
         "P ports: port count of the build the vectors are made for",
         "T name: section, X: reset, C k warmup run_len floor run_tol d_init",
         "Q op port value accept live real_step: request and response (flags of samples only)",
-        "M port median: read-back after the request above",
+        "M port mean: offset mean read back after the request above",
     ]
     rng = random.Random(args.seed)
     gate_lines = []

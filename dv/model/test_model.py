@@ -1,5 +1,6 @@
 """Self-tests of the reference model on cases worked by hand from the specification."""
 
+import copy
 import os
 import sys
 
@@ -110,6 +111,77 @@ def test_tracker_adjust_and_restart():
     assert gate.records[1].median == 77
 
 
+def test_tracker_offset_mean():
+    gate = m.OutlierGate(cfg=m.GateConfig(k=16, warmup=2, run_len=3, floor=20 * NS,
+                                          run_tol=50 * NS, d_init=4 * NS))
+    rec = gate.records[0]
+    gate.sample(0, 0)
+    assert (rec.mean, rec.mean_count) == (0, 0)
+    # delayed in warm-up: accepted and followed by the median, but beyond thr = 20 ns
+    assert gate.sample(0, 4_000 * NS).accept
+    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (1_000 * NS, 1_003 * NS, 0, 0)
+    # judged, thr = 4012 ns: the first sample that counts replaces o
+    assert gate.sample(0, 8 * NS).accept
+    assert (rec.mean, rec.mean_count) == (8 * NS, 1)
+    gate.sample(0, 2 * NS)
+    assert (rec.mean, rec.mean_count) == (5 * NS, 2)
+    gate.sample(0, 6 * NS)
+    assert (rec.mean, rec.mean_count) == (5 * NS + NS // 2, 3)
+    gate.sample(0, -5 * NS // 2)
+    assert (rec.mean, rec.mean_count) == (3 * NS + NS // 2, 4)
+    # rejected samples leave o; the one that completes the run re-centres it
+    for e in (9_000, 9_010):
+        assert not gate.sample(0, e * NS).accept
+        assert (rec.mean, rec.mean_count) == (3 * NS + NS // 2, 4)
+    assert gate.sample(0, 9_020 * NS).real_step
+    assert (rec.mean, rec.mean_count) == (9_020 * NS, 0)
+    gate.adjust(20 * NS)
+    assert rec.mean == 9_000 * NS
+    gate.adjust(9_000 * NS + m.OFS_HALF)
+    assert rec.mean == -m.OFS_HALF
+    # a restart leaves o until the starting sample
+    gate.restart(0)
+    assert rec.mean == -m.OFS_HALF
+    gate.sample(0, 77)
+    assert (rec.mean, rec.mean_count) == (77, 0)
+
+
+def test_tracker_offset_mean_weights():
+    gate = m.OutlierGate(cfg=m.GateConfig(k=16, warmup=2, run_len=3, floor=20 * NS,
+                                          run_tol=50 * NS, d_init=4 * NS))
+    rec = gate.records[2]
+    for _ in range(31):
+        gate.sample(2, 0)
+    # 30 samples have counted: g = 4
+    assert rec.mean_count == 30
+    gate.sample(2, 16 * NS)
+    assert (rec.mean, rec.mean_count) == (NS, 31)
+    gate.sample(2, NS - 32 * 7)
+    assert (rec.mean, rec.mean_count) == (NS - 7, 31)
+    # >>> floors: -1 / 32 moves o by one unit
+    gate.sample(2, NS - 8)
+    assert rec.mean == NS - 8
+    assert m.mean_shift(0) == 0 and m.mean_shift(2) == 1 and m.mean_shift(3) == 2
+    assert m.mean_shift(30) == 4 and m.mean_shift(31) == 5
+
+
+def test_build_outs_use_offset_mean():
+    servo = m.Servo()
+    servo.regs.write("STEP_THR", 50)
+    for port, median, mean in ((0, 100, 103), (1, 1_100, 1_110)):
+        rec = servo.gate.records[port]
+        rec.median, rec.mean = median * NS, mean * NS
+    out = []
+    servo.commit(0, out)
+    assert [exp.fields for exp in out if exp.kind == "STEP"] == [(0, 103, 0)]
+    assert servo.pbo == (0, 0, 0)
+    servo.commit(1, out)
+    assert servo.pbo == (0, 1_007, 0) and servo.mode == m.MODE_ACQUIRE
+    servo.source_lost(out)
+    servo.commit(0, out)
+    assert servo.pbo == (0, 103, 0) and m.pbo16(servo.pbo) == servo.gate.records[0].mean
+
+
 def test_loop_clamp_and_anti_windup():
     cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(1, 32), clamp=1_000)
     loop = m.LoopFilter(cfg)
@@ -142,12 +214,25 @@ def test_loop_load_limits_and_switch():
     loop.load(0)
     res = loop.update(40, track=False)
     assert res.freq == m.FREQ_NOM + 40
-    # P moves from 40 to 10 and the difference goes into I: F stays
+    # I stays, and P of the last input is formed with the new Kp
     res = loop.switch(True)
-    assert res.integ == 30 << 32
-    assert res.freq == m.FREQ_NOM + 40
+    assert res == m.LoopResult(m.FREQ_NOM + 10, 0, False, False)
     res = loop.switch(False)
-    assert res.integ == 0 and res.freq == m.FREQ_NOM + 40
+    assert res == m.LoopResult(m.FREQ_NOM + 40, 0, False, False)
+
+
+def test_loop_switch_keeps_integrator_at_clamp():
+    cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(1, 0), kp_trk=m.Gain(4, 0),
+                       ki_trk=m.Gain(0, 0), clamp=100)
+    loop = m.LoopFilter(cfg)
+    loop.load(-(30 << 32))
+    res = loop.update(50, track=False)
+    assert res == m.LoopResult(m.FREQ_NOM + 70, 20 << 32, False, False)
+    # F_unc = F_nom + 20 + 200 is clamped, and I is never held back or moved
+    res = loop.switch(True)
+    assert res == m.LoopResult(m.FREQ_NOM + 100, 20 << 32, True, False)
+    res = loop.switch(False)
+    assert res == m.LoopResult(m.FREQ_NOM + 70, 20 << 32, False, False)
 
 
 def test_loop_clamp_limited_to_pull_in_range():
@@ -284,8 +369,46 @@ def test_seconds_check():
     assert m.seconds_mismatch(108, arrival, 500 * NS, (0, 0, 0), 0) == 1
 
 
-# loop filter latencies come from m.LoopLatency, per request
-LATENCY = {"GRSP": {m.GATE_SAMPLE: 11, m.GATE_RESTART: 1, m.GATE_ADJUST: 14}}
+def test_seconds_check_modulo_2_48():
+    # master at 0.3 s, our time at 2^48 - 37.25 s, PBO +37.25 s: o = wrap(0.3 s - 10.75 s)
+    sec = m.NS_PER_SEC * NS
+    arrival = ((1 << 48) - 38, 750_000_000, 0)
+    pbo = (37, 250_000_000, 0)
+    mean = 5 * sec + 550_000_000 * NS
+    assert m.seconds_mismatch(0, arrival, 0, pbo, mean) == 0
+    assert m.seconds_mismatch(16, arrival, 0, pbo, mean) == 1
+    assert m.seconds_mismatch((1 << 48) - 16, arrival, 0, pbo, mean) == -1
+    assert m.seconds_mismatch((1 << 48) - 9, arrival, 0, pbo, mean) == -1
+    assert m.seconds_mismatch((1 << 48) - 8, arrival, 0, pbo, mean) == 0
+    # reduced into [-2^47, 2^47 - 1]
+    assert m.seconds_mismatch(1 << 47, (0, 0, 0), 0, (0, 0, 0), 0) == -(1 << 43)
+    assert m.seconds_mismatch((1 << 47) - 1, (0, 0, 0), 0, (0, 0, 0), 0) == 1 << 43
+
+
+def test_seconds_check_reads_offset_mean():
+    servo = m.Servo()
+    servo.src, servo.mode = 0, m.MODE_TRACK
+    rec = servo.gate.records[0]
+    # E = 100.2 s - 0.4 s from the offset mean, so k = floor((107 - 99 + 8) / 16) = 1
+    # (the median would give E = 100.8 s and k = 0)
+    rec.median, rec.mean = 600_000_000 * NS, -400_000_000 * NS
+    msg = m.decode_payload(m.make_seconds_payload(107))
+    out = []
+    servo.seconds_message(0, msg, (100, 200_000_000, 0), out)
+    assert out == [] and servo.pending_k == 1
+    msg = m.decode_payload(m.make_seconds_payload(108))
+    servo.seconds_message(0, msg, (101, 200_000_000, 0), out)
+    assert [exp.fields for exp in out if exp.kind == "STEP"] == [(16, 0, 0)]
+    # S_c - S_e = 2^47 - 1 gives k = 2^43, a step of 2^47 s taken modulo 2^48 as signed
+    out = []
+    msg = m.decode_payload(m.make_seconds_payload((1 << 47) + 98))
+    for _ in range(2):
+        servo.seconds_message(0, msg, (99, 800_000_000, 0), out)
+    assert [exp.fields for exp in out if exp.kind == "STEP"] == [(-(1 << 47), 0, 0)]
+
+
+LATENCY = {"GRSP": {m.GATE_SAMPLE: 11, m.GATE_RESTART: 1, m.GATE_ADJUST: 14},
+           "LRSP": {m.LOOP_UPDATE: 13, m.LOOP_SWITCH: 11, m.LOOP_LOAD: 5}}
 
 
 class TraceWriter:
@@ -297,9 +420,7 @@ class TraceWriter:
         self.lines = []
         self.clock = 0
         self.requests = {}
-        self.loop_timing = m.LoopLatency()
-        self.loop_cycles = None
-        # (register, value) written just ahead of the first switch
+        # (register, value) of a gain of the new set, written just ahead of the first switch
         self.kp_write = kp_write
         self.integ = 0
         self.record = 0
@@ -319,8 +440,7 @@ class TraceWriter:
 
     def response(self, unit, *fields):
         op, clock = self.requests[unit]
-        cycles = self.loop_cycles if unit == "LRSP" else LATENCY[unit][op]
-        self.clock = clock + cycles - 1
+        self.clock = clock + LATENCY[unit][op] - 1
         self.emit(unit, *fields)
 
     def expected(self, out):
@@ -338,8 +458,6 @@ class TraceWriter:
                 if fields[0] == m.LOOP_SWITCH and self.kp_write:
                     self.cfg(*self.kp_write)
                     self.kp_write = None
-                self.loop_cycles = self.loop_timing.request(
-                    fields[0], fields[1], fields[2], self.servo.regs.loop_config())
                 self.request("LREQ", *(fields + [0, 0, 0, 0])[:4])
             elif exp.kind == "LRSP":
                 self.response("LRSP", *fields)
@@ -400,6 +518,15 @@ def synthetic_trace(standby_port=False, kp_write=None):
         payload = m.make_time_payload(ns=30_517 * k + 1_000, sec_low=0, seq=k, quality=2)
         stamp = (0, 30_517 * k + stamp_ns + (k % 3), 0x1234)
         w.emit("MSG", 0, payload, *stamp, 0, gap=300)
+        if w.kp_write:
+            # The switch reads the gain written ahead of its request, and the update
+            # before it uses the other set, so the write is applied for the whole message.
+            probe = copy.deepcopy(servo)
+            out = []
+            probe.time_message(0, m.decode_payload(payload), stamp, out)
+            if any(exp.kind == "LREQ" and exp.fields[0] == m.LOOP_SWITCH for exp in out):
+                servo.regs.write(*w.kp_write)
+                servo.sync_config()
         out = []
         servo.time_message(0, m.decode_payload(payload), stamp, out)
         w.expected(out)
@@ -421,40 +548,6 @@ def synthetic_trace(standby_port=False, kp_write=None):
     for _ in range(2):
         w.tick()
     return w.lines
-
-
-def test_loop_latency_kept_kp():
-    cfg = m.LoopConfig(kp_acq=m.Gain(0xC000, 16), kp_trk=m.Gain(0x3000, 20))
-    t = m.LoopLatency()
-    up, ld, sw = m.LOOP_UPDATE, m.LOOP_LOAD, m.LOOP_SWITCH
-    assert t.request(sw, 1, 0, cfg) == 11                 # after reset, u_last = 0
-    assert t.request(up, 1, 5, cfg) == 13
-    assert t.request(sw, 0, 0, cfg) == 11
-    cfg.kp_acq = m.Gain(0xC001, 16)                        # current set, mantissa
-    assert t.request(sw, 1, 0, cfg) == 14
-    cfg.kp_trk = m.Gain(0x3000, 21)                        # current set, shift
-    assert t.request(sw, 1, 0, cfg) == 14                  # switch to the same set
-    assert t.request(sw, 0, 0, cfg) == 11                  # kept P from that switch
-    cfg.kp_acq = m.Gain(0xC001, 16)                        # rewrite, same value
-    assert t.request(sw, 1, 0, cfg) == 11
-    cfg.kp_acq = m.Gain(1, 1)                              # other set
-    assert t.request(sw, 0, 0, cfg) == 11
-    cfg.kp_acq = m.Gain(2, 1)
-    cfg.kp_acq = m.Gain(1, 1)                              # changed and restored
-    assert t.request(sw, 0, 0, cfg) == 11
-    cfg.kp_acq = m.Gain(2, 2)                              # same gain, other encoding
-    assert t.request(sw, 0, 0, cfg) == 14
-    cfg.kp_acq = m.Gain(7, 2)
-    assert t.request(ld, 0, 0, cfg) == 5                   # load clears the kept P
-    assert t.request(sw, 0, 0, cfg) == 11
-    assert t.request(up, 0, 0, cfg) == 13
-    cfg.kp_acq = m.Gain(9, 2)
-    assert t.request(sw, 0, 0, cfg) == 11                  # u_last = 0
-    assert t.request(up, 0, -3, cfg) == 13
-    cfg.kp_trk = m.Gain(5, 5)                              # other set, then switch to it
-    assert t.request(sw, 1, 0, cfg) == 11
-    t.reset()
-    assert t.request(sw, 0, 0, cfg) == 11
 
 
 def run_checker(lines, *options):
@@ -496,19 +589,26 @@ def test_check_trace_accepts_model_trace():
 
 
 def test_check_trace_switch_after_kp_write():
-    lines = synthetic_trace(kp_write=("KP_ACQ", (12 << 16) | 60000))
+    lines = synthetic_trace(kp_write=("KP_TRK", (14 << 16) | 60000))
     index = next(i for i, line in enumerate(lines) if " LREQ 2 " in line)
-    assert " CFG KP_ACQ " in lines[index - 1]
+    assert " CFG KP_TRK " in lines[index - 1]
     rsp = next(line for line in lines[index:] if " LRSP " in line)
-    assert int(rsp.split()[0]) - int(lines[index].split()[0]) == 14
+    assert int(rsp.split()[0]) - int(lines[index].split()[0]) == 11
     code, text = run_checker(lines)
     assert code == 0, text
-    code, text = run_checker(shift_clock(lines, rsp, -3))
-    assert code != 0, "a switch after a Kp write answered in 11 cycles passed"
+    code, text = run_checker(shift_clock(lines, rsp, 3))
+    assert code != 0, "a switch after a Kp write answered in 14 cycles passed"
+    # the switch forms P with the Kp written just ahead of it
     plain = synthetic_trace()
-    index = next(i for i, line in enumerate(plain) if " LREQ 2 " in line)
-    rsp = next(line for line in plain[index:] if " LRSP " in line)
-    assert int(rsp.split()[0]) - int(plain[index].split()[0]) == 11
+    plain_rsp = next(line for line in plain if " LREQ 2 " in line)
+    plain_rsp = next(line for line in plain[plain.index(plain_rsp):] if " LRSP " in line)
+    assert rsp.split()[2:] != plain_rsp.split()[2:]
+    assert rsp.split()[3] == plain_rsp.split()[3]
+    stale = [line.replace(rsp.split()[2], plain_rsp.split()[2]) if line == rsp
+             or (" FREQ " in line and line.split()[2] == rsp.split()[2]) else line
+             for line in lines]
+    code, text = run_checker(stale)
+    assert code != 0, "a switch formed with the Kp from before the write passed"
 
 
 def test_check_trace_rejects_faults():
