@@ -84,8 +84,9 @@ and saturated while the next one is still in the multiplier. I + dI is formed wh
 Kp product is shifted, and the word and both clamp tests come from three sums preset to
 F_nom, -clamp - 1 and clamp, to which (I' >>> 32) and then P are added.
 
-A switch issues the new Kp on the request cycle, with the digits of |u_last| kept from
-the last update, and adds P to the same three sums preset with (I >>> 32).
+A switch has no Ki product. It issues the new Kp with the digits of |u_last|, kept from
+the last update, from the second cycle after the request, and then runs as an update
+does, with I in place of I'.
 
 Choosing the gains
 ~~~~~~~~~~~~~~~~~~

@@ -1,9 +1,9 @@
 // Proportional-integral loop filter in position form, F = F_nom + (I >>> 32) + P. One
-// 16 x 16 multiplier forms every 48 x 16 product in three digit passes, and the two
-// products of a request follow each other through its pipeline. We keep P of the last
-// update or switch with the Kp it used, so a switch normally forms only the new P. The
-// word and both clamp tests come from adding I and P into three preset sums, in 32-bit
-// segments with registered carries.
+// 16 x 16 multiplier forms every 48 x 16 product in three digit passes, and an update's Ki
+// product is followed through the pipeline by its Kp product. A gain switch runs the same
+// steps without the Ki product, so it forms P of the last input with the new Kp and leaves
+// I alone. The word and both clamp tests come from adding I and P into three preset sums,
+// in 32-bit segments with registered carries.
 module dnd_loop_filter (
     input logic              clk,
     input logic              rst,
@@ -28,7 +28,7 @@ module dnd_loop_filter (
   localparam int FREQ_TOP_W = FREQ_W - SEG_W;
   localparam int STEP_W = 4;
 
-  // Update steps
+  // Update steps, also taken by a switch from SW_ENTRY on
   localparam logic [STEP_W-1:0] STEP_FIRST = 4'd1;
   localparam logic [STEP_W-1:0] UPD_KP_ISSUE = 4'd4;
   localparam logic [STEP_W-1:0] UPD_INTEG_LO = 4'd7;
@@ -38,16 +38,9 @@ module dnd_loop_filter (
   localparam logic [STEP_W-1:0] UPD_PROP_TOP = 4'd11;
   localparam logic [STEP_W-1:0] UPD_SELECT = 4'd12;
 
-  // Switch steps. The request cycle counts as step 0, or as step 3 when the kept P is used.
-  localparam logic [STEP_W-1:0] SW_NEW_ISSUE = 4'd3;
-  localparam logic [STEP_W-1:0] SW_SHORT_ENTRY = 4'd4;
-  localparam logic [STEP_W-1:0] SW_BASE_LO = 4'd6;
-  localparam logic [STEP_W-1:0] SW_BASE_HI = 4'd7;
-  localparam logic [STEP_W-1:0] SW_ADD_PROP = 4'd9;
-  localparam logic [STEP_W-1:0] SW_PROP_TOP = 4'd10;
-  localparam logic [STEP_W-1:0] SW_ADD_INTEG = 4'd11;
-  localparam logic [STEP_W-1:0] SW_INTEG_TOP = 4'd12;
-  localparam logic [STEP_W-1:0] SW_SELECT = 4'd13;
+  // A switch has no Ki product. It enters at step 3, one idle step ahead of the Kp issue,
+  // so that it answers in 11 cycles.
+  localparam logic [STEP_W-1:0] SW_ENTRY = 4'd3;
 
   // Load steps
   localparam logic [STEP_W-1:0] LD_LIMIT = 4'd1;
@@ -71,23 +64,17 @@ module dnd_loop_filter (
   logic                                       busy_q;
   logic        [     STEP_W-1:0]              step_q;
   loop_op_e                                   op_q;
-  logic                                       track_q;
   logic        [     DIGITS-1:0][DIGIT_W-1:0] mag_q;
   logic                                       last_negative_q;
-  logic        [        P_W-1:0]              p_last_q;
-  gain_t                                      kp_last_q;
   logic signed [    INTEG_W-1:0]              integ_q;
-  logic                                       p_stale;
   logic        [     STEP_W-1:0]              last_step;
   logic                                       select;
 
   // Request
-  logic                                       track_req_q;
   logic        [        U_W-1:0]              input_q;
   logic                                       negative_q;
-  gain_t                                      first_gain_q;
+  gain_t                                      integ_gain_q;
   gain_t                                      prop_gain_q;
-  gain_t                                      kp_current;
   gain_t                                      kp_request;
   gain_t                                      ki_request;
   logic        [    CLAMP_W-1:0]              clamp_q;
@@ -144,13 +131,6 @@ module dnd_loop_filter (
   logic        [      SEG_W-1:0]              int_hi_sum;
   logic                                       di_negative;
   logic                                       int_overflow;
-  logic        [      SUM_W-1:0]              switch_sum_q;
-  logic                                       switch_carry_q;
-  logic                                       switch_subtract;
-  logic                                       switch_negate;
-  logic        [        SEG_W:0]              switch_lo_sum;
-  logic        [      TOP_W-1:0]              switch_hi_sum;
-  logic        [        TOP_W:0]              switch_top;
   logic signed [    INTEG_W-1:0]              integ_new_q;
   logic                                       load_hi;
   logic                                       load_lo;
@@ -181,24 +161,13 @@ module dnd_loop_filter (
   logic                                       hit_hi;
   logic                                       hit_lo;
 
-  // Gains of the current set and of the requested one
-  assign kp_current = track_q ? csr.loop_cfg.kp_trk : csr.loop_cfg.kp_acq;
+  // Gains of the requested set
   assign kp_request = loop.req_track ? csr.loop_cfg.kp_trk : csr.loop_cfg.kp_acq;
   assign ki_request = loop.req_track ? csr.loop_cfg.ki_trk : csr.loop_cfg.ki_acq;
 
   assign clamp_limited = (csr.loop_cfg.clamp > CLAMP_MAX) ? CLAMP_MAX : csr.loop_cfg.clamp;
 
-  // The kept P is out of date once software has rewritten Kp of the current set
-  assign p_stale = (kp_current != kp_last_q) && (mag_q != '0);
-
-  always_comb begin
-    unique case (op_q)
-      LOOP_LOAD:   last_step = LD_SELECT;
-      LOOP_SWITCH: last_step = SW_SELECT;
-      default:     last_step = UPD_SELECT;
-    endcase
-  end
-
+  assign last_step = (op_q == LOOP_LOAD) ? LD_SELECT : UPD_SELECT;
   assign select = busy_q && (step_q == last_step);
 
   // Sequencer
@@ -207,10 +176,7 @@ module dnd_loop_filter (
       busy_q          <= 1'b0;
       step_q          <= '0;
       op_q            <= LOOP_UPDATE;
-      track_q         <= 1'b0;
       last_negative_q <= 1'b0;
-      p_last_q        <= '0;
-      kp_last_q       <= '0;
       integ_q         <= '0;
       loop.resp_valid <= 1'b0;
     end else begin
@@ -220,7 +186,7 @@ module dnd_loop_filter (
           busy_q <= 1'b1;
           op_q   <= (loop.req_op == LOOP_LOAD || loop.req_op == LOOP_SWITCH) ?
               loop.req_op : LOOP_UPDATE;
-          step_q <= (loop.req_op == LOOP_SWITCH && !p_stale) ? SW_SHORT_ENTRY : STEP_FIRST;
+          step_q <= (loop.req_op == LOOP_SWITCH) ? SW_ENTRY : STEP_FIRST;
         end
       end else if (select) begin
         busy_q          <= 1'b0;
@@ -231,15 +197,7 @@ module dnd_loop_filter (
                                                    (hit_lo && negative_q))) begin
           integ_q <= integ_q;
         end
-        if (op_q == LOOP_LOAD) begin
-          last_negative_q <= 1'b0;
-          p_last_q        <= '0;
-        end else begin
-          track_q         <= track_req_q;
-          last_negative_q <= negative_q;
-          p_last_q        <= pa_mag_q;
-          kp_last_q       <= prop_gain_q;
-        end
+        last_negative_q <= (op_q != LOOP_LOAD) && negative_q;
       end else begin
         step_q <= step_q + 1'b1;
       end
@@ -249,17 +207,15 @@ module dnd_loop_filter (
   // Request capture
   always_ff @(posedge clk) begin
     if (!busy_q && loop.req_valid) begin
-      track_req_q <= loop.req_track;
-      load_q      <= loop.req_load;
-      clamp_q     <= clamp_limited;
-      prop_gain_q <= kp_request;
+      load_q       <= loop.req_load;
+      clamp_q      <= clamp_limited;
+      integ_gain_q <= ki_request;
+      prop_gain_q  <= kp_request;
       if (loop.req_op == LOOP_SWITCH) begin
-        negative_q   <= last_negative_q;
-        first_gain_q <= kp_current;
+        negative_q <= last_negative_q;
       end else begin
-        input_q      <= loop.req_u;
-        negative_q   <= loop.req_u[U_W-1];
-        first_gain_q <= ki_request;
+        input_q    <= loop.req_u;
+        negative_q <= loop.req_u[U_W-1];
       end
     end
   end
@@ -277,31 +233,19 @@ module dnd_loop_filter (
   assign digit_sum = {1'b0, negative_q ? ~digit_in : digit_in} +
       (DIGIT_W + 1)'((step_q == STEP_FIRST) ? negative_q : mag_carry_q);
 
-  // Multiplier issue, first product then P
+  // Multiplier issue, Ki product then P
   always_comb begin
     issue_valid  = 1'b0;
     issue_second = 1'b0;
     issue_digit  = '0;
-    if (!busy_q) begin
-      issue_valid  = loop.req_valid && (loop.req_op == LOOP_SWITCH);
-      issue_second = !p_stale;
-    end else if (op_q == LOOP_UPDATE) begin
-      if (step_q >= STEP_FIRST && step_q < UPD_KP_ISSUE) begin
+    if (busy_q && op_q != LOOP_LOAD) begin
+      if (op_q == LOOP_UPDATE && step_q >= STEP_FIRST && step_q < UPD_KP_ISSUE) begin
         issue_valid = 1'b1;
         issue_digit = DIGIT_IDX_W'(step_q - STEP_FIRST);
       end else if (step_q >= UPD_KP_ISSUE && step_q < UPD_INTEG_LO) begin
         issue_valid  = 1'b1;
         issue_second = 1'b1;
         issue_digit  = DIGIT_IDX_W'(step_q - UPD_KP_ISSUE);
-      end
-    end else if (op_q == LOOP_SWITCH) begin
-      if (step_q < SW_NEW_ISSUE) begin
-        issue_valid = 1'b1;
-        issue_digit = DIGIT_IDX_W'(step_q);
-      end else if (step_q < SW_BASE_LO) begin
-        issue_valid  = 1'b1;
-        issue_second = 1'b1;
-        issue_digit  = DIGIT_IDX_W'(step_q - SW_NEW_ISSUE);
       end
     end
   end
@@ -316,13 +260,8 @@ module dnd_loop_filter (
   end
 
   always_ff @(posedge clk) begin
-    if (!busy_q) begin
-      mul_a_q <= issue_second ? kp_request.mant : kp_current.mant;
-      mul_b_q <= mag_q[0];
-    end else begin
-      mul_a_q <= issue_second ? prop_gain_q.mant : first_gain_q.mant;
-      mul_b_q <= (op_q == LOOP_UPDATE && !issue_second) ? digit_sum[DIGIT_W-1:0] : issue_mag;
-    end
+    mul_a_q     <= issue_second ? prop_gain_q.mant : integ_gain_q.mant;
+    mul_b_q     <= (op_q == LOOP_UPDATE && !issue_second) ? digit_sum[DIGIT_W-1:0] : issue_mag;
     mag_carry_q <= digit_sum[DIGIT_W];
     product_q   <= mul_a_q * mul_b_q;
   end
@@ -384,7 +323,7 @@ module dnd_loop_filter (
   // Shift and saturation in one step. The overflow tests look at the unshifted product
   // through masks taken from the shift amount, so they run beside the shifter.
   assign shift_integ = (op_q == LOOP_UPDATE) && !shift_second_q;
-  assign shift_amount = shift_second_q ? prop_gain_q.shift : first_gain_q.shift;
+  assign shift_amount = shift_second_q ? prop_gain_q.shift : integ_gain_q.shift;
   assign shift_low = (shift_amount >= SHIFT_W'(SEG_W)) ?
       SHIFT_SUM_W'(shift_amount - SHIFT_W'(SEG_W)) : '0;
   assign p_over = |(prod & (ALL_ONES << (SHIFT_SUM_W'(P_LIMIT_LOG2) + SHIFT_SUM_W'(shift_amount))));
@@ -395,9 +334,7 @@ module dnd_loop_filter (
   assign i_nonzero = |(prod & (ALL_ONES << shift_low));
 
   always_ff @(posedge clk) begin
-    if (!busy_q && loop.req_valid) begin
-      pa_mag_q <= p_last_q;
-    end else if (shift_valid_q) begin
+    if (shift_valid_q) begin
       if (shift_integ) begin
         if (i_upper || (i_top && (!negative_q || i_rest))) begin
           b_mag_q <= negative_q ? INTEG_NEG_LIMIT : INTEG_POS_LIMIT;
@@ -419,17 +356,6 @@ module dnd_loop_filter (
   assign di_negative = negative_q && b_nonzero_q;
   assign int_overflow = (integ_q[INTEG_W-1] == di_negative) &&
       (int_hi_sum[SEG_W-1] != integ_q[INTEG_W-1]);
-
-  // Switch integrator, (I >>> 32) + P_old - P_new
-  assign switch_subtract = (step_q == SW_ADD_PROP) || (step_q == SW_PROP_TOP);
-  assign switch_negate = negative_q ^ switch_subtract;
-  assign switch_lo_sum = {1'b0, switch_subtract ? switch_sum_q[SEG_W-1:0] : integ_q[INTEG_W-1:SEG_W]} +
-      {1'b0, switch_negate ? ~pa_mag_q[SEG_W-1:0] : pa_mag_q[SEG_W-1:0]} +
-      (SEG_W + 1)'(switch_negate);
-  assign switch_hi_sum = (switch_subtract ? switch_sum_q[SUM_W-1:SEG_W] : {TOP_W{integ_q[INTEG_W-1]}}) +
-      (switch_negate ? ~TOP_W'(pa_mag_q[P_W-1:SEG_W]) : TOP_W'(pa_mag_q[P_W-1:SEG_W])) +
-      TOP_W'(switch_carry_q);
-  assign switch_top = {switch_hi_sum, switch_sum_q[SEG_W-1]};
 
   // Load limited to the clamp
   assign load_hi = ($signed(
@@ -455,22 +381,7 @@ module dnd_loop_filter (
             end
           end
         end
-        LOOP_SWITCH: begin
-          if (step_q == SW_BASE_LO || step_q == SW_ADD_PROP) begin
-            switch_sum_q[SEG_W-1:0] <= switch_lo_sum[SEG_W-1:0];
-            switch_carry_q <= switch_lo_sum[SEG_W];
-          end
-          if (step_q == SW_BASE_HI) begin
-            switch_sum_q[SUM_W-1:SEG_W] <= switch_hi_sum;
-          end
-          if (step_q == SW_PROP_TOP) begin
-            if (switch_top == '0 || switch_top == '1) begin
-              integ_new_q <= {switch_sum_q[SEG_W-1:0], integ_q[SEG_W-1:0]};
-            end else begin
-              integ_new_q <= switch_hi_sum[TOP_W-1] ? INTEG_NEG_LIMIT : INTEG_POS_LIMIT;
-            end
-          end
-        end
+        LOOP_SWITCH: integ_new_q <= integ_q;
         default: begin
           if (step_q == UPD_INTEG_LO) begin
             int_lo_q    <= int_lo_sum[SEG_W-1:0];
@@ -499,20 +410,6 @@ module dnd_loop_filter (
             add_lo_source = ADD_INTEG;
           end
           if (step_q == LD_INTEG_TOP) begin
-            add_hi_source = ADD_INTEG;
-          end
-        end
-        LOOP_SWITCH: begin
-          if (step_q == SW_ADD_PROP) begin
-            add_lo_source = ADD_PROP;
-          end
-          if (step_q == SW_PROP_TOP) begin
-            add_hi_source = ADD_PROP;
-          end
-          if (step_q == SW_ADD_INTEG) begin
-            add_lo_source = ADD_INTEG;
-          end
-          if (step_q == SW_INTEG_TOP) begin
             add_hi_source = ADD_INTEG;
           end
         end

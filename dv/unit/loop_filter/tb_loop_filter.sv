@@ -1,4 +1,5 @@
-// Loop filter unit bench, replays the model's vector file
+// Loop filter unit bench, replays the model's vectors and checks each answer against its own
+// reference as well
 module tb_loop_filter;
   import dnd_pkg::*;
 
@@ -11,8 +12,13 @@ module tb_loop_filter;
   localparam int UpdateLatency = 13;
   localparam int LoadLatency = 5;
   localparam int SwitchLatency = 11;
-  // switch when Kp of the current set differs from the Kp of the kept P and u_last != 0
-  localparam int SwitchKpLatency = 14;
+
+  localparam longint PropLimit = 64'sd1 << 40;
+  localparam longint IntegMax = 64'sh7FFF_FFFF_FFFF_FFFF;
+  localparam longint IntegMin = -64'sh7FFF_FFFF_FFFF_FFFF - 1;
+  localparam longint FreqNom = longint'(FREQ_NOM);
+  localparam longint ClampMax = longint'(CLAMP_MAX);
+  localparam longint Ns = 64'sd1 << 16;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -29,10 +35,14 @@ module tb_loop_filter;
       .csr (csr_if.filter)
   );
 
+  string test;
   int cycles = 0;
   int checks = 0;
   int errors = 0;
   int line_number = 0;
+  string place = "";
+  bit directed = 1'b0;
+  int directed_requests = 0;
 
   // Watchdog
   always @(posedge clk) begin
@@ -47,57 +57,96 @@ module tb_loop_filter;
     if (expected != seen) begin
       errors++;
       if (errors <= MaxReports) begin
-        $display("MISMATCH line %0d: %s expected %0d seen %0d", line_number, what, expected, seen);
+        $display("MISMATCH %s: %s expected %0d seen %0d", place, what, expected, seen);
       end
     end
   endfunction
 
-  task automatic apply_reset();
-    loop_if.req_valid <= 1'b0;
-    rst <= 1'b1;
-    repeat (4) @(posedge clk);
-    rst <= 1'b0;
-    @(posedge clk);
-  endtask
+  // Reference model
+  gain_t ref_kp[2];
+  gain_t ref_ki[2];
+  longint ref_clamp;
+  longint ref_integ;
+  longint ref_u_last;
+  int ref_track;
+  longint ref_freq;
+  bit ref_hi;
+  bit ref_lo;
 
-  // Kept P: Kp (mant, shift) it was formed with, last input and current gain set
-  longint kp_cfg[2][2];
-  longint kept_kp[2];
-  longint u_last;
-  int cur_track;
-
-  function automatic void latency_reset();
-    kept_kp = '{-1, -1};
-    u_last = 0;
-    cur_track = 0;
+  function automatic void ref_reset();
+    ref_integ  = 0;
+    ref_u_last = 0;
+    ref_track  = 0;
   endfunction
 
-  // Expected latency of a request, with the gains as configured
-  function automatic int expected_latency(int op, int track, longint u);
-    int cycles;
+  function automatic longint prop_term(longint u, gain_t kp);
+    logic [63:0] magnitude;
+    logic [63:0] term;
+    magnitude = u < 0 ? -u : u;
+    term = (magnitude * 64'(kp.mant)) >> kp.shift;
+    if (term > PropLimit) term = PropLimit;
+    return u < 0 ? -longint'(term) : longint'(term);
+  endfunction
+
+  function automatic longint integ_term(longint u, gain_t ki);
+    logic [ 63:0] magnitude;
+    logic [127:0] term;
+    magnitude = u < 0 ? -u : u;
+    term = ((128'(magnitude) * 128'(ki.mant)) << 32) >> ki.shift;
+    if (u < 0) return (term > 128'(IntegMax)) ? IntegMin : -longint'(term);
+    return (term > 128'(IntegMax)) ? IntegMax : longint'(term);
+  endfunction
+
+  function automatic longint add_saturated(longint a, longint b);
+    logic signed [64:0] sum;
+    sum = 65'(a) + 65'(b);
+    if (sum > 65'(IntegMax)) return IntegMax;
+    if (sum < 65'(IntegMin)) return IntegMin;
+    return longint'(sum);
+  endfunction
+
+  function automatic void ref_limit(longint unclamped);
+    ref_hi   = unclamped > FreqNom + ref_clamp;
+    ref_lo   = unclamped < FreqNom - ref_clamp;
+    ref_freq = ref_hi ? FreqNom + ref_clamp : ref_lo ? FreqNom - ref_clamp : unclamped;
+  endfunction
+
+  function automatic void ref_request(int op, int track, longint u, longint load);
+    longint p;
+    longint delta;
+    longint integ_next;
+    longint limit;
     case (op)
       LOOP_UPDATE: begin
-        cycles = UpdateLatency;
-        kept_kp = kp_cfg[track];
-        u_last = u;
-        cur_track = track;
+        p = prop_term(u, ref_kp[track]);
+        delta = integ_term(u, ref_ki[track]);
+        integ_next = add_saturated(ref_integ, delta);
+        ref_limit(FreqNom + (integ_next >>> 32) + p);
+        if (!((ref_hi && delta > 0) || (ref_lo && delta < 0))) ref_integ = integ_next;
+        ref_u_last = u;
+        ref_track  = track;
       end
       LOOP_LOAD: begin
-        cycles = LoadLatency;
-        kept_kp = '{-1, -1};
-        u_last = 0;
+        limit = ref_clamp << 32;
+        ref_integ = load > limit ? limit : load < -limit ? -limit : load;
+        ref_u_last = 0;
+        ref_freq = FreqNom + (ref_integ >>> 32);
+        ref_hi = load > limit;
+        ref_lo = load < -limit;
       end
       default: begin
-        cycles = SwitchLatency;
-        if (u_last != 0 && (kp_cfg[cur_track][0] != kept_kp[0] ||
-                            kp_cfg[cur_track][1] != kept_kp[1])) begin
-          cycles = SwitchKpLatency;
-        end
-        kept_kp = kp_cfg[track];
-        cur_track = track;
+        ref_track = track;
+        ref_limit(FreqNom + (ref_integ >>> 32) + prop_term(ref_u_last, ref_kp[track]));
       end
     endcase
-    return cycles;
+  endfunction
+
+  function automatic int expected_latency(int op);
+    case (op)
+      LOOP_UPDATE: return UpdateLatency;
+      LOOP_LOAD:   return LoadLatency;
+      default:     return SwitchLatency;
+    endcase
   endfunction
 
   function automatic gain_t to_gain(longint mant, longint shift);
@@ -107,22 +156,155 @@ module tb_loop_filter;
     return gain;
   endfunction
 
+  task automatic apply_reset();
+    loop_if.req_valid <= 1'b0;
+    rst <= 1'b1;
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    ref_reset();
+  endtask
+
+  task automatic configure(gain_t kp_acq, gain_t ki_acq, gain_t kp_trk, gain_t ki_trk,
+                           longint clamp);
+    ref_kp = '{kp_acq, kp_trk};
+    ref_ki = '{ki_acq, ki_trk};
+    ref_clamp = clamp > ClampMax ? ClampMax : clamp;
+    @(posedge clk);
+    csr_if.loop_cfg.kp_acq <= kp_acq;
+    csr_if.loop_cfg.ki_acq <= ki_acq;
+    csr_if.loop_cfg.kp_trk <= kp_trk;
+    csr_if.loop_cfg.ki_trk <= ki_trk;
+    csr_if.loop_cfg.clamp  <= CLAMP_W'(clamp);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // One request, checked against the reference model
+  task automatic request(int op, int track, longint u, longint load);
+    int   waited;
+    logic known;
+    if (directed) place = $sformatf("%s request %0d", test, ++directed_requests);
+    repeat ($urandom_range(0, 3)) @(posedge clk);
+    loop_if.req_valid <= 1'b1;
+    loop_if.req_op    <= loop_op_e'(op);
+    loop_if.req_track <= 1'(track);
+    loop_if.req_u     <= U_W'(u);
+    loop_if.req_load  <= INTEG_W'(load);
+    @(posedge clk);
+    loop_if.req_valid <= 1'b0;
+    waited = 0;
+    while (!loop_if.resp_valid) begin
+      if (waited == ResponseTimeout) begin
+        $fatal(1, "%s: no loop response within %0d cycles", place, ResponseTimeout);
+      end
+      waited++;
+      @(posedge clk);
+    end
+    known = ^{loop_if.resp_freq, loop_if.resp_integ, loop_if.resp_clamp_hi, loop_if.resp_clamp_lo};
+    if (known === 1'bx) compare("response known", 1, 0);
+    if (test == "latency") compare("latency", expected_latency(op), waited);
+
+    ref_request(op, track, u, load);
+    compare("reference freq", ref_freq, longint'(loop_if.resp_freq));
+    compare("reference integ", ref_integ, longint'(loop_if.resp_integ));
+    compare("reference clamp_hi", longint'(ref_hi), longint'(loop_if.resp_clamp_hi));
+    compare("reference clamp_lo", longint'(ref_lo), longint'(loop_if.resp_clamp_lo));
+  endtask
+
+  // Switches that change the set, by new set, sign of u_last and F on the clamp
+  int hold_seen[2][2][2];
+
+  // A switch must answer with the I of the response before it
+  task automatic hold_switch(int track);
+    longint integ_before;
+    int from;
+    integ_before = longint'(loop_if.resp_integ);
+    from = ref_track;
+    request(LOOP_SWITCH, track, 0, 0);
+    compare("integ kept by switch", integ_before, longint'(loop_if.resp_integ));
+    if (from != track && ref_u_last != 0) begin
+      hold_seen[track][ref_u_last<0][ref_hi||ref_lo]++;
+    end
+  endtask
+
+  task automatic switch_hold();
+    longint fraction;
+    longint level[3];
+    longint sign;
+    gain_t kp_acq;
+    gain_t ki_acq;
+    gain_t kp_trk;
+    gain_t ki_trk;
+
+    directed = 1'b1;
+    fraction = 64'h89AB_CDEF;
+    kp_acq = to_gain(16'hC000, 16);
+    ki_acq = to_gain(16'h8000, 30);
+    kp_trk = to_gain(16'h3000, 20);
+    ki_trk = to_gain(16'h8000, 34);
+    hold_seen = '{default: 0};
+    apply_reset();
+    configure(kp_acq, ki_acq, kp_trk, ki_trk, ClampMax);
+    hold_switch(1);
+    hold_switch(0);
+
+    // At 300 ns, P is 14,745,600 with the ACQUIRE Kp and 230,400 with the TRACK Kp. The
+    // three levels of I keep F off the clamp, on it with either P, and on it with the
+    // ACQUIRE P alone.
+    level = '{1000, ClampMax - 1000, ClampMax - 1_000_000};
+    for (int negative = 0; negative < 2; negative++) begin
+      sign = negative ? -1 : 1;
+      foreach (level[i]) begin
+        for (int start = 0; start < 2; start++) begin
+          request(LOOP_LOAD, 0, 0, sign * ((level[i] << 32) | fraction));
+          request(LOOP_UPDATE, start, sign * 300 * Ns, 0);
+          hold_switch(1 - start);
+          hold_switch(1 - start);
+          hold_switch(start);
+          request(LOOP_UPDATE, 1 - start, -sign * 7 * Ns, 0);
+          hold_switch(start);
+          hold_switch(1 - start);
+        end
+      end
+    end
+
+    // Kp of the new set rewritten just before the switch
+    kp_trk = to_gain(16'h5000, 19);
+    configure(kp_acq, ki_acq, kp_trk, ki_trk, ClampMax);
+    hold_switch(1);
+    hold_switch(0);
+
+    // P saturated at 2^40 with one set and 0 with the other
+    configure(to_gain(16'hFFFF, 0), ki_acq, to_gain(0, 0), ki_trk, ClampMax);
+    request(LOOP_LOAD, 0, 0, (64'sd5 << 32) | fraction);
+    request(LOOP_UPDATE, 0, -(64'sd1 << 30), 0);
+    hold_switch(1);
+    hold_switch(0);
+    request(LOOP_UPDATE, 0, 64'sd1 << 30, 0);
+    hold_switch(1);
+    hold_switch(0);
+
+    foreach (hold_seen[track, negative, clamped]) begin
+      if (hold_seen[track][negative][clamped] == 0) begin
+        $display("switch_hold: no switch to set %0d with u_last %s and F %s the clamp", track,
+                 negative ? "< 0" : "> 0", clamped ? "on" : "off");
+        compare("switch_hold case seen", 1, 0);
+      end
+    end
+  endtask
+
   initial begin
     int fd;
     string line;
     string kind;
     string name;
-    string test;
     bit active;
     int fields;
-    int waited;
-    int latency;
     int op;
     int track;
     longint u;
     longint load;
     longint args[9];
-    logic known;
 
     if (!$value$plusargs("test=%s", test)) test = "all";
     loop_if.req_valid = 1'b0;
@@ -131,8 +313,9 @@ module tb_loop_filter;
     loop_if.req_u = '0;
     loop_if.req_load = '0;
     csr_if.loop_cfg = '0;
-    kp_cfg = '{'{0, 0}, '{0, 0}};
-    latency_reset();
+    ref_kp = '{'0, '0};
+    ref_ki = '{'0, '0};
+    ref_clamp = 0;
     apply_reset();
 
     fd = $fopen(VectorFile, "r");
@@ -143,6 +326,7 @@ module tb_loop_filter;
         line, fd
     ) > 0) begin
       line_number++;
+      place = $sformatf("line %0d", line_number);
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
       if ($sscanf(line, "%s", kind) != 1) $fatal(1, "line %0d: unparsed", line_number);
 
@@ -155,10 +339,7 @@ module tb_loop_filter;
       if (!active) continue;
 
       case (kind)
-        "X": begin
-          apply_reset();
-          latency_reset();
-        end
+        "X": apply_reset();
 
         "C": begin
           fields = $sscanf(
@@ -176,15 +357,8 @@ module tb_loop_filter;
               args[8]
           );
           if (fields != 10) $fatal(1, "line %0d: unparsed", line_number);
-          kp_cfg[0] = '{args[0], args[1]};
-          kp_cfg[1] = '{args[4], args[5]};
-          @(posedge clk);
-          csr_if.loop_cfg.kp_acq <= to_gain(args[0], args[1]);
-          csr_if.loop_cfg.ki_acq <= to_gain(args[2], args[3]);
-          csr_if.loop_cfg.kp_trk <= to_gain(args[4], args[5]);
-          csr_if.loop_cfg.ki_trk <= to_gain(args[6], args[7]);
-          csr_if.loop_cfg.clamp  <= CLAMP_W'(args[8]);
-          repeat (2) @(posedge clk);
+          configure(to_gain(args[0], args[1]), to_gain(args[2], args[3]), to_gain(args[4], args[5]),
+                    to_gain(args[6], args[7]), args[8]);
         end
 
         "Q": begin
@@ -202,30 +376,7 @@ module tb_loop_filter;
               args[3]
           );
           if (fields != 9) $fatal(1, "line %0d: unparsed", line_number);
-          latency = expected_latency(op, track, u);
-          repeat ($urandom_range(0, 3)) @(posedge clk);
-          loop_if.req_valid <= 1'b1;
-          loop_if.req_op    <= loop_op_e'(op);
-          loop_if.req_track <= 1'(track);
-          loop_if.req_u     <= U_W'(u);
-          loop_if.req_load  <= INTEG_W'(load);
-          @(posedge clk);
-          loop_if.req_valid <= 1'b0;
-          waited = 0;
-          while (!loop_if.resp_valid) begin
-            if (waited == ResponseTimeout) begin
-              $fatal(1, "line %0d: no loop response within %0d cycles", line_number,
-                     ResponseTimeout);
-            end
-            waited++;
-            @(posedge clk);
-          end
-          known = ^{loop_if.resp_freq, loop_if.resp_integ, loop_if.resp_clamp_hi,
-                    loop_if.resp_clamp_lo};
-          if (known === 1'bx) compare("response known", 1, 0);
-          if (test == "latency") begin
-            compare("latency", latency, waited);
-          end
+          request(op, track, u, load);
           compare("freq", args[0], longint'(loop_if.resp_freq));
           compare("integ", args[1], longint'(loop_if.resp_integ));
           compare("clamp_hi", args[2], longint'(loop_if.resp_clamp_hi));
@@ -236,6 +387,8 @@ module tb_loop_filter;
       endcase
     end
     $fclose(fd);
+
+    if (test inside {"switch_hold", "all", "latency"}) switch_hold();
 
     $display("loop filter: test %s, %0d checks, %0d mismatches", test, checks, errors);
     if (errors == 0 && checks > 0) begin
