@@ -110,8 +110,8 @@ The counter job asserts, in every cycle out of reset:
 The cover is a step reaching the bus. In simulation the assertions a_monotonic,
 a_step_commanded and a_ns_range of dv/checkers/dnd_time_counter_chk.sv hold the same
 properties. a_step_commanded checks that every step on the bus was accepted six cycles
-earlier, which is the direction the property needs, and a_monotonic has no exception
-for the 2^48 s wrap, which no simulation reaches.
+earlier, which is the direction the property needs, and a_monotonic allows the same
+wrap from 2^48 - 1 s to 0, which time_counter/seconds_wrap and top/time_wrap reach.
 
 Regenerator
 ~~~~~~~~~~~

@@ -45,6 +45,7 @@ module dnd_servo_chk #(
   import dnd_pkg::MODE_HOLDOVER;
 
   localparam int SERVICE_LIMIT = 64;
+  localparam int WORST_MESSAGE = 49;
 
   logic pd_busy;
   logic gate_busy;
@@ -190,5 +191,10 @@ module dnd_servo_chk #(
 
   c_word_waits :
   cover property (@(posedge clk) disable iff (rst) freq_valid && !freq_ready);
+
+  // An accepted sample that changes the lock, the longest message
+  c_worst_message :
+  cover property (@(posedge clk) disable iff (rst)
+      in_message && idle && message_cycles == WORST_MESSAGE);
 
 endmodule

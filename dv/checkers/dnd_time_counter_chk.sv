@@ -124,12 +124,15 @@ module dnd_time_counter_chk
   ) + CYCLE_W'(1));
   a_ns_range :
   assert property (@(posedge clk) disable iff (rst || past_rst) bus_valid |-> bus_now.ns < NS_ROLLOVER);
+  // The seconds wrap from 2^48 - 1 to 0 is the one way back without a step
   a_monotonic :
   assert property (@(posedge clk) disable iff (rst || past_rst) bus_valid && $past(
       bus_valid
   ) && !bus_step_valid |-> bus_now >= $past(
       bus_now
-  ));
+  ) || ($past(
+      bus_now.sec
+  ) == '1 && bus_now.sec == '0));
   a_advance :
   assert property (@(posedge clk) disable iff (rst || past_rst) bus_valid && $past(
       bus_valid

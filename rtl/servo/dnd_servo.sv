@@ -122,8 +122,8 @@ module dnd_servo #(
   return_e abs_return;
   commit_kind_e commit_kind;
   logic [PORT_W-1:0] new_port;
-  logic signed [OFS_W-1:0] median_a;
-  logic signed [OFS_W-1:0] median_b;
+  logic signed [OFS_W-1:0] mean_a;
+  logic signed [OFS_W-1:0] mean_b;
   logic signed [OFS_W-1:0] abs_in;
   logic abs_exceeds;
   logic signed [INTEG_W-1:0] integ_q;
@@ -231,7 +231,7 @@ module dnd_servo #(
       .path_delay (csr.port_cfg[msg_index].path_delay),
       .pbo        (pbo),
       .pbo16      (pbo16),
-      .median     (gate.mean),
+      .mean       (gate.mean),
       .carried_sec(msg_seconds.sec),
       .done       (sec_done),
       .step_req   (sec_step),
@@ -630,13 +630,13 @@ module dnd_servo #(
           end
         end
 
-        // Read m_A and m_B, then the build-out
+        // Read o_A and o_B, then the build-out
         ST_MED_A: begin
           state <= ST_MED_A_TAKE;
         end
 
         ST_MED_A_TAKE: begin
-          median_a <= gate.mean;
+          mean_a <= gate.mean;
           gate.mean_port <= new_port;
           state <= ST_MED_B;
         end
@@ -646,7 +646,7 @@ module dnd_servo #(
         end
 
         ST_MED_B_TAKE: begin
-          median_b <= gate.mean;
+          mean_b <= gate.mean;
           if (commit_kind == COMMIT_FIRST) begin
             abs_in <= gate.mean;
             abs_return <= RET_FIRST_STEP;
@@ -659,8 +659,8 @@ module dnd_servo #(
         ST_BUILD_OUT: begin
           ofs_start <= 1'b1;
           ofs_op <= OFS_BUILD_OUT;
-          ofs_a <= median_b;
-          ofs_b <= (commit_kind == COMMIT_HOLDOVER) ? pbo16 : median_a;
+          ofs_a <= mean_b;
+          ofs_b <= (commit_kind == COMMIT_HOLDOVER) ? pbo16 : mean_a;
           state <= ST_CLEAR_WAIT;
         end
 

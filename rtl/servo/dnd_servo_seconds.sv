@@ -1,7 +1,8 @@
-// Seconds check. We estimate the master's launch time as T_a - D + PBO + wrap(m - PBO16),
-// find its whole seconds with a compare-subtract quotient on the sub-second part, and
-// return k = floor((S_c - S_e + 8) / 16) after a fixed number of cycles. We keep a nonzero
-// k as pending and request a step of 16 k seconds when the next check repeats it.
+// Seconds check. We estimate the master's launch time as T_a - D + PBO + wrap(o - PBO16) and
+// find its whole seconds with a compare-subtract quotient on the sub-second part. Both
+// seconds are times of day, so S_c - S_e is taken modulo 2^48 in [-2^47, 2^47) before
+// k = floor((S_c - S_e + 8) / 16) is formed. We keep a nonzero k as pending and request a
+// step of 16 k seconds when the next check repeats it.
 module dnd_servo_seconds (
     input  logic                                  clk,
     input  logic                                  rst,
@@ -10,7 +11,7 @@ module dnd_servo_seconds (
     input  logic            [dnd_pkg::DIST_W-1:0] path_delay,
     input  dnd_pkg::pbo_t                         pbo,
     input  logic signed     [ dnd_pkg::OFS_W-1:0] pbo16,
-    input  logic signed     [ dnd_pkg::OFS_W-1:0] median,
+    input  logic signed     [ dnd_pkg::OFS_W-1:0] mean,
     input  logic            [ dnd_pkg::SEC_W-1:0] carried_sec,
     output logic                                  done,
     output logic                                  step_req,
@@ -23,9 +24,10 @@ module dnd_servo_seconds (
   localparam int STAGES = 16;
   localparam int QUOT_W = 5;
   localparam int LO_SUM_W = SEG_W + 1;
-  localparam int DIFF_HI_W = 27;
+  localparam int DIFF_HI_W = SEC_W - SEG_W;
   localparam int DIFF_W = SEG_W + DIFF_HI_W;
   localparam int SEC_SHIFT = 4;
+  localparam int BIAS_BIT = SEC_SHIFT - 1;
   localparam int ADJ_W = QUOT_W + 1;
   localparam logic signed [WIDE_HI_W-1:0] NINE_SEC_HI = 27'sd17_578_125;
   localparam logic signed [ADJ_W-1:0] ADJ_BIAS = 6'sd17;
@@ -38,7 +40,7 @@ module dnd_servo_seconds (
   logic [DIST_W-1:0] delay_q;
   pbo_t pbo_q;
   logic signed [OFS_W-1:0] pbo16_q;
-  logic signed [OFS_W-1:0] median_q;
+  logic signed [OFS_W-1:0] mean_q;
   logic [SEC_W-1:0] carried_q;
 
   logic [LO_SUM_W-1:0] x_lo;
@@ -68,6 +70,7 @@ module dnd_servo_seconds (
   logic signed [DIFF_W-1:0] adjust_ext;
   logic [LO_SUM_W-1:0] d3_lo;
   logic signed [DIFF_W-1:0] d3;
+  logic negative;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -85,15 +88,15 @@ module dnd_servo_seconds (
       delay_q <= path_delay;
       pbo_q <= pbo;
       pbo16_q <= pbo16;
-      median_q <= median;
+      mean_q <= mean;
       carried_q <= carried_sec;
     end
   end
 
-  // Stage 2: m - PBO16, the ns sums of T_a and PBO, S_c - T_a.sec
+  // Stage 2: o - PBO16, the ns sums of T_a and PBO, S_c - T_a.sec
   always_ff @(posedge clk) begin
-    x_lo <= LO_SUM_W'(median_q[SEG_W-1:0]) - LO_SUM_W'(pbo16_q[SEG_W-1:0]);
-    x_hi <= hi_ext(median_q) - hi_ext(pbo16_q);
+    x_lo <= LO_SUM_W'(mean_q[SEG_W-1:0]) - LO_SUM_W'(pbo16_q[SEG_W-1:0]);
+    x_hi <= hi_ext(mean_q) - hi_ext(pbo16_q);
     t_lo <= LO_SUM_W'({stamp_q.ns[NS_LO_W-1:0], stamp_q.frac}) +
         LO_SUM_W'({pbo_q.ns[NS_LO_W-1:0], pbo_q.frac});
     t_hi <= WIDE_HI_W'(stamp_q.ns[NS_W-1:NS_LO_W]) + WIDE_HI_W'(pbo_q.ns[NS_W-1:NS_LO_W]);
@@ -114,7 +117,7 @@ module dnd_servo_seconds (
     t_hi4 <= t_hi3;
     r_lo  <= LO_SUM_W'(t_lo[SEG_W-1:0]) + LO_SUM_W'(x_lo[SEG_W-1:0]);
     d2_lo <= LO_SUM_W'(d1_lo[SEG_W-1:0]) - LO_SUM_W'(pbo_q.sec[SEG_W-1:0]);
-    d2_hi <= d1_hi3 - DIFF_HI_W'(signed'(pbo_q.sec[PBO_SEC_W-1:SEG_W]));
+    d2_hi <= d1_hi3 - pbo_q.sec[SEC_W-1:SEG_W];
   end
 
   // Stage 5
@@ -157,7 +160,7 @@ module dnd_servo_seconds (
     end
   end
 
-  // Stages 14 to 16: S_c - T_a.sec - PBO.sec + 17 - q, then floor by 16
+  // Stages 14 to 16: S_c - T_a.sec - PBO.sec + 17 - q, modulo 2^48
   assign adjust_ext = DIFF_W'(adjust);
 
   always_ff @(posedge clk) begin
@@ -173,7 +176,12 @@ module dnd_servo_seconds (
     d3[DIFF_W-1:SEG_W] <= d2_hi_keep + adjust_ext[DIFF_W-1:SEG_W] + DIFF_HI_W'(d3_lo[SEG_W]);
   end
 
-  assign mismatch = SEC_W'(d3 >>> SEC_SHIFT);
+  // Stage 17: floor by 16. The sum carries the bias of 8, so it is negative from 2^47 + 8 up.
+  assign negative = d3[DIFF_W-1] && d3[DIFF_W-2:BIAS_BIT] != '0;
+
+  always_ff @(posedge clk) begin
+    mismatch <= SEC_W'(signed'({negative, d3[DIFF_W-1:SEC_SHIFT]}));
+  end
 
   // Pending mismatch, a step when it repeats
   assign step_req = done && mismatch != '0 && pending_valid && mismatch == pending;

@@ -10,12 +10,14 @@ module tb_servo #(
   localparam longint NS_RAW = 65_536;
   localparam int UPDATE_LATENCY = 13;
   localparam int SWITCH_LATENCY = 11;
-  localparam int SWITCH_STALE_LATENCY = 14;
   localparam int LOAD_LATENCY = 5;
   localparam int BUS_DELAY = 6;
   localparam int WATCHDOG = 400_000;
   localparam longint BASE_SEC = 64'd1_700_000_000;
   localparam longint MSG_NS = 976_562;
+  localparam longint SEC_HALF_SPAN = longint'(1) <<< (SEC_W - 1);
+  localparam longint U_MAX = (longint'(1) <<< (U_W - 1)) - 1;
+  localparam longint U_MIN = -(longint'(1) <<< (U_W - 1));
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -171,29 +173,18 @@ module tb_servo #(
   assign ticks.upd_tick = 1'b0;
 
   // Loop filter responder: a plain integrator with the filter's own latencies, counted from
-  // the req_valid cycle to the resp_valid cycle. A switch takes the longer latency when Kp of
-  // the current set differs from the Kp of the kept P and the last input is not zero. The
-  // word carries a response serial number in its low bits, so that the bench can tell the
-  // responses apart at the counter.
+  // the req_valid cycle to the resp_valid cycle. The word carries a response serial number in
+  // its low bits, so that the bench can tell the responses apart at the counter.
   longint integ = 0;
   int loop_pending = -1;
   int loop_age = 0;
   int loop_req_latency = 0;
-  logic loop_track = 1'b0;
-  gain_t loop_kept_kp = '0;
-  longint loop_u_last = 0;
-  int short_switches = 0;
-  int stale_switches = 0;
-  logic kp_bump = 1'b0;
+  int switches = 0;
 
-  function automatic gain_t kp_of(input logic track);
-    return track ? csr.loop_cfg.kp_trk : csr.loop_cfg.kp_acq;
-  endfunction
-
-  function automatic int loop_latency(input loop_op_e op, input logic stale);
+  function automatic int loop_latency(input loop_op_e op);
     unique case (op)
       LOOP_UPDATE: return UPDATE_LATENCY;
-      LOOP_SWITCH: return stale ? SWITCH_STALE_LATENCY : SWITCH_LATENCY;
+      LOOP_SWITCH: return SWITCH_LATENCY;
       default: return LOAD_LATENCY;
     endcase
   endfunction
@@ -209,30 +200,19 @@ module tb_servo #(
     if (rst) begin
       loop_pending <= -1;
       integ <= 0;
-      loop_track <= 1'b0;
-      loop_u_last <= 0;
       resp_words.delete();
     end else begin
       if (loop.req_valid) begin
-        logic stale;
-        stale = loop.req_op == LOOP_SWITCH && kp_of(loop_track) != loop_kept_kp && loop_u_last != 0;
         loop_age <= 1;
-        loop_req_latency <= loop_latency(loop.req_op, stale);
-        if (loop.req_op == LOOP_SWITCH && stale) stale_switches <= stale_switches + 1;
-        if (loop.req_op == LOOP_SWITCH && !stale) short_switches <= short_switches + 1;
-        if (loop.req_op != LOOP_LOAD) begin
-          loop_track   <= loop.req_track;
-          loop_kept_kp <= kp_of(loop.req_track);
-        end
-        if (loop.req_op == LOOP_UPDATE) loop_u_last <= longint'(loop.req_u);
-        if (loop.req_op == LOOP_LOAD) loop_u_last <= 0;
+        loop_req_latency <= loop_latency(loop.req_op);
+        if (loop.req_op == LOOP_SWITCH) switches <= switches + 1;
         loop_ops.push_back(loop.req_op);
         loop_tracks.push_back(loop.req_track);
         loop_values.push_back(
             loop.req_op == LOOP_LOAD ? longint'(loop.req_load) : longint'(loop.req_u));
         if (loop.req_op == LOOP_UPDATE) integ <= integ + longint'(loop.req_u);
         if (loop.req_op == LOOP_LOAD) integ <= loop.req_load;
-        loop_pending <= loop_latency(loop.req_op, stale) - 2;
+        loop_pending <= loop_latency(loop.req_op) - 2;
       end else if (loop_pending > 0) begin
         loop_pending <= loop_pending - 1;
       end else if (loop_pending == 0) begin
@@ -251,14 +231,6 @@ module tb_servo #(
   always @(posedge clk) begin
     if (!rst && loop.resp_valid) begin
       check(loop_age == loop_req_latency, "loop responder latency");
-    end
-  end
-
-  // Software changes Kp of the set in use while an update runs, so the next switch is long
-  always @(posedge clk) begin
-    if (kp_bump && loop.req_valid && loop.req_op == LOOP_UPDATE) begin
-      if (loop.req_track) csr.loop_cfg.kp_trk.mant <= csr.loop_cfg.kp_trk.mant + 1'b1;
-      else csr.loop_cfg.kp_acq.mant <= csr.loop_cfg.kp_acq.mant + 1'b1;
     end
   end
 
@@ -495,16 +467,19 @@ module tb_servo #(
     push(port, PAYLOAD_W'(m), arrival(port), bus.epoch);
   endtask
 
-  // k of the seconds check, from the estimate of the master launch time
+  // k of the seconds check, from the estimate of the master launch time. The seconds
+  // difference is taken modulo 2^48 in [-2^47, 2^47).
   function automatic longint expected_k(input int port, input longint carried);
     stamp_t a;
     longint sub;
     longint sec;
+    longint diff;
     a = arrival(port);
     sub = longint'(a.ns) * NS_RAW + longint'(a.frac) - longint'(delay[port]) + expected_pbo_sub +
         wrap(expected_e(port) - expected_pbo16());
     sec = longint'(a.sec) + expected_pbo_sec + floor_div(sub, SEC_RAW);
-    return floor_div(carried - sec + 8, 16);
+    diff = floor_mod(carried - sec + SEC_HALF_SPAN, 2 * SEC_HALF_SPAN) - SEC_HALF_SPAN;
+    return floor_div(diff + 8, 16);
   endfunction
 
   task automatic propose(input int port);
@@ -691,9 +666,8 @@ module tb_servo #(
     end
 
     if (test == "track" || test == "all") begin
-      kp_bump = 1'b1;
       acquire_and_lock();
-      check(stale_switches == 1, "switch after a Kp change takes the long latency");
+      check(switches == 1, "one switch on the lock");
       send_time(0);
       check(loop_tracks[$] == 1'b1 && sample_count == 1, "tracking update is a holdover sample");
       master_ahead[0] = 3000 * NS_RAW;
@@ -703,8 +677,7 @@ module tb_servo #(
             "unlock count reached, ACQUIRE, holdover cleared");
       check(loop_ops[$] == LOOP_SWITCH && loop_tracks[$] == 1'b0,
             "switch to the acquisition gains");
-      check(stale_switches == 2, "both switches after a Kp change are long");
-      kp_bump = 1'b0;
+      check(switches == 2, "one switch on each mode change");
     end
 
     if (test == "first_step") begin
@@ -898,7 +871,7 @@ module tb_servo #(
       check(ev_real_step == 1 && steps_taken == 1 && last_step == normalize(jump),
             "real step stepped by e_pbo");
       check(csr.mode == MODE_ACQUIRE && ev_lock_lost == 1, "real step returns to ACQUIRE");
-      check(short_switches == 2 && stale_switches == 0, "switches without a Kp change are short");
+      check(switches == 2, "switches on the lock and on the real step");
       repeat (100) @(posedge clk);
       check(gate_ops[$] == GATE_ADJUST, "trackers adjusted after the real step");
       send_time(0);
@@ -1262,6 +1235,101 @@ module tb_servo #(
       sel.state[other] = PORT_STANDBY;
       send_time(other);
       check(upd_count == 2, "updates again once enabled");
+    end
+
+    // A master 2.2 s ahead and one 2.2 s behind, each taken by a first selection that
+    // slews because the step threshold is at its top. e_pbo lies beyond the 48-bit range of
+    // u, so the loop gets u saturated.
+    if (test == "u_saturation") begin
+      int behind;
+      behind = port_or(5, 1);
+      csr.loop_cfg.step_thr = '1;
+      master_ahead[0] = 64'sd2_200_000_000 * NS_RAW;
+      master_ahead[behind] = -64'sd2_200_000_000 * NS_RAW;
+      repeat (3) send_time(0);
+      check(pd_u == U_MAX && pd_u == sat_u(expected_e(0)), "u of a master 2.2 s ahead");
+      repeat (3) send_time(behind);
+      check(pd_u == U_MIN && pd_u == sat_u(expected_e(behind)), "u of a master 2.2 s behind");
+
+      propose(0);
+      check(csr.mode == MODE_ACQUIRE && csr.src_port == 0 && steps_taken == 0,
+            "first selection slews");
+      repeat (2) begin
+        send_time(0);
+        check(loop_ops[$] == LOOP_UPDATE && loop_values[$] == U_MAX,
+              "loop gets u saturated at 2^47 - 1");
+      end
+      check(csr.mode == MODE_ACQUIRE, "no lock at the edge of u");
+
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b0;
+      repeat (100) @(posedge clk);
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b1;
+      propose(behind);
+      check(
+          commit_count == 2 && csr.mode == MODE_ACQUIRE && csr.src_port == behind &&
+                steps_taken == 0,
+          "first selection of the port behind slews");
+      repeat (2) begin
+        send_time(behind);
+        check(loop_ops[$] == LOOP_UPDATE && loop_values[$] == U_MIN,
+              "loop gets u saturated at -2^47");
+      end
+    end
+
+    // Seconds check across the 2^48 s wrap. The master runs from 0.3 s, and a software step
+    // of -37.25 s takes our time to about 2^48 - 36.95 s with PBO at +37.25 s, so the
+    // master's seconds and our estimate agree modulo 2^48.
+    if (test == "seconds_wrap") begin
+      step_t s;
+      longint total;
+      int adjusts;
+      master_sec = 0;
+      master_ns  = 300_000_000;
+      acquire_and_lock();
+      repeat (2) send_seconds(0, master_sec);
+      check(steps_taken == 0, "no seconds step before the wrap");
+
+      s = '{sec: -48'sd38, ns: 30'd750_000_000, frac: '0};
+      total = longint'(s.sec) * SEC_RAW + longint'(s.ns) * NS_RAW;
+      @(posedge clk);
+      csr.sw_cmd.step_req <= 1'b1;
+      csr.sw_cmd.step <= s;
+      @(posedge clk);
+      csr.sw_cmd.step_req <= 1'b0;
+      repeat (200) @(posedge clk);
+      check(steps_taken == 1 && last_step == s && !csr.sw_step_busy, "software step taken");
+      pbo_add(-total);
+      check(longint'(csr.pbo.sec) == 37 && csr.pbo.ns == 30'd250_000_000, "PBO at +37.25 s");
+      check(arrival(0).sec > 48'hffff_ffff_ff00, "arrival stamps just below 2^48 s");
+      send_time(0);
+      check(csr.mode == MODE_TRACK && loop_values[$] == 300 * NS_RAW, "lock kept through the step");
+
+      adjusts = 0;
+      foreach (gate_ops[n]) if (gate_ops[n] == GATE_ADJUST) adjusts++;
+      for (int n = 0; n < 6; n++) begin
+        check(expected_k(0, master_sec) == 0, "testbench k across the wrap");
+        send_seconds(0, master_sec);
+      end
+      repeat (100) @(posedge clk);
+      check(steps_taken == 1 && ev_step == 1 && ev_seconds_step == 0 && !ctl.step_valid,
+            "no step from the seconds check across the wrap");
+      foreach (gate_ops[n]) if (gate_ops[n] == GATE_ADJUST) adjusts--;
+      check(adjusts == 0, "no GATE_ADJUST from the seconds check");
+
+      // A real mismatch of one 16 s period across the wrap still steps
+      check(expected_k(0, master_sec - 16) == -1, "testbench k of the mismatch");
+      repeat (2) send_seconds(0, (master_sec - 16) & ((longint'(1) <<< SEC_W) - 1));
+      check(
+          steps_taken == 2 && last_step.sec == -48'sd16 && last_step.ns == 0 &&
+                last_step.frac == 0 && ev_seconds_step == 1,
+          "two agreeing mismatches step -16 s");
+      check(expected_k(0, master_sec - 16) == 0, "testbench k after the step");
+      repeat (2) send_seconds(0, (master_sec - 16) & ((longint'(1) <<< SEC_W) - 1));
+      check(steps_taken == 2, "seconds agree after the step");
+      send_time(0);
+      check(loop_values[$] == 300 * NS_RAW, "e unchanged modulo 16 s");
     end
 
     drain_words();

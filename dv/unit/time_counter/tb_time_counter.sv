@@ -81,6 +81,8 @@ module tb_time_counter;
   int first_cycle_words = 0;
   int first_cycle_steps = 0;
   int first_cycle_locks = 0;
+  int seconds_wraps = 0;
+  int wraps_watched = 0;
   int lock_gap_seen[BUS_LATENCY+4];
 
   function automatic void fail(input string what);
@@ -238,6 +240,7 @@ module tb_time_counter;
   bit prev_valid;
   bit prev_step;
   wide_t prev_time;
+  wide_t last_time;
   wide_t next_pps;
   bit tick_on;
   wide_t next_tick;
@@ -282,6 +285,7 @@ module tb_time_counter;
     word_events.delete();
     step_events.delete();
     prev_valid = 1'b0;
+    last_time = 0;
     prev_step = 1'b0;
     next_pps = 0;
     tick_on = 1'b0;
@@ -331,7 +335,7 @@ module tb_time_counter;
     int rate;
     period = period_of(csr.tick_cfg.tick_period);
     rate = rate_of(csr.tick_cfg.regen_rate_log2);
-    lead_time = wrap_time(t + wide_t'(SKIP_LEAD_NS) * NS_UNIT);
+    lead_time = t + wide_t'(SKIP_LEAD_NS) * NS_UNIT;
     start = (lead_time / SEC_UNIT) * SEC_UNIT;
     offset_in_second = lead_time - start;
     if (start > t) begin
@@ -355,26 +359,37 @@ module tb_time_counter;
 
   // Events of bus cycle cur-1, shown in cycle cur+1
   function automatic void tick_model();
+    wide_t now;
     exp_tick = 1'b0;
     exp_grid = 1'b0;
     if (!prev_valid) begin
       return;
     end
+
+    // The events of the last second before the 2^48 s wrap lie at TIME_SPAN and above, so
+    // across the wrap the time is compared one span up and the events are moved down after.
+    now = prev_time;
+    if (!prev_step && prev_time < last_time) begin
+      now = prev_time + TIME_SPAN;
+      seconds_wraps++;
+    end
+    last_time = prev_time;
+
     if (prev_step) begin
       reseed(prev_time);
-    end else if (prev_time >= next_pps) begin
+    end else if (now >= next_pps) begin
       boundary(next_pps);
     end else begin
-      if (tick_on && prev_time >= next_tick) begin
+      if (tick_on && now >= next_tick) begin
         exp_tick = 1'b1;
-        while (tick_on && prev_time >= next_tick) begin
+        while (tick_on && now >= next_tick) begin
           next_tick = next_tick + tick_step;
           tick_on   = next_tick < tick_end;
         end
       end
-      if (grid_on && prev_time >= next_grid) begin
+      if (grid_on && now >= next_grid) begin
         exp_grid = 1'b1;
-        while (grid_on && prev_time >= next_grid) begin
+        while (grid_on && now >= next_grid) begin
           next_grid = next_grid + grid_step;
           grid_on   = next_grid < grid_end;
         end
@@ -382,6 +397,14 @@ module tb_time_counter;
     end
     if (exp_tick) tick_events++;
     if (exp_grid) grid_events++;
+
+    if (now >= TIME_SPAN) begin
+      next_pps  = next_pps - TIME_SPAN;
+      next_tick = next_tick - TIME_SPAN;
+      tick_end  = tick_end - TIME_SPAN;
+      next_grid = next_grid - TIME_SPAN;
+      grid_end  = grid_end - TIME_SPAN;
+    end
   endfunction
 
   // Update-interval tick of cycle cur, shown in cycle cur+1
@@ -983,6 +1006,70 @@ module tb_time_counter;
     end
   endtask
 
+  // Watches a step to target and the seconds wrap that follows it. The wrap must take the
+  // time from the last second to exactly the advance less 2^48 s, and the PPS of second 0
+  // must start two cycles after the first bus cycle of that second.
+  task automatic watch_wrap(input wide_t target, input int cycles);
+    time_t last_now;
+    logic [FREQ_W-1:0] last_freq;
+    bit stepped = 1'b0;
+    bit last_pps = 1'b0;
+    int wrap_at = -1;
+    int pps_at = -1;
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      if (bus.step_valid) begin
+        check(time_to_wide(bus.now) == target, $sformatf(
+              "step landed at %s, expected %s", wide_str(time_to_wide(bus.now)), wide_str(target)));
+        stepped = 1'b1;
+      end else if (stepped && wrap_at < 0 && bus.now.sec != last_now.sec) begin
+        check(last_now.sec == '1 && bus.now.sec == '0, "seconds leave the last second for 0");
+        check(time_to_wide(bus.now) == time_to_wide(last_now) + wide_t'(last_freq) - TIME_SPAN,
+              "time wraps by exactly 2^48 s");
+        wrap_at = n;
+      end
+      if (stepped && ticks.pps && !last_pps && pps_at < 0) pps_at = n;
+      last_pps  = ticks.pps;
+      last_now  = bus.now;
+      last_freq = bus.freq;
+    end
+    check(wrap_at > 0, "no seconds wrap");
+    check(pps_at == wrap_at + OUT_LATENCY, $sformatf(
+          "PPS %0d cycles after the wrap, expected %0d", pps_at - wrap_at, OUT_LATENCY));
+    wraps_watched++;
+  endtask
+
+  // A step past the range of push_step, queued as it is
+  function automatic void queue_step(input swide_t value);
+    step_queue.push_back(normalize(value));
+    inflight = inflight + value;
+  endfunction
+
+  // Forward steps of up to 2^47 - 1 s to 2^48 - 1 s + 999,997,000 ns, then a backward step
+  // in the first second after reset to 2,000 ns below 2^48 s. Each is followed by the
+  // seconds wrap to 0.
+  task automatic test_seconds_wrap();
+    swide_t step_max = swide_t'(SEC_UNIT) * ((swide_t'(1) <<< (SEC_W - 1)) - 1);
+    swide_t target;
+    step_offer_pct = 100;
+    step_burst_pct = 100;
+
+    wait_cycles(2000);
+    target = swide_t'(TIME_SPAN) - swide_t'(3000) * swide_t'(NS_UNIT);
+    while (target - projected() > step_max) begin
+      queue_step(step_max);
+      wait_idle();
+    end
+    queue_step(target - projected() - swide_t'(IDLE_LEAD) * swide_t'(m_freq));
+    watch_wrap(wide_t'(target), 4000);
+
+    do_reset(4);
+    wait_cycles(100);
+    target = swide_t'(TIME_SPAN) - swide_t'(2000) * swide_t'(NS_UNIT);
+    queue_step(target - swide_t'(TIME_SPAN) - projected() - swide_t'(IDLE_LEAD) * swide_t'(m_freq));
+    watch_wrap(wide_t'(target), 4000);
+  endtask
+
   // Resets in mid-traffic, each followed by requests in the first cycle after reset
   task automatic test_reset();
     random_words = 1'b1;
@@ -1038,6 +1125,7 @@ module tb_time_counter;
       "events": test_events(cycles);
       "reset": test_reset();
       "reseed_config": test_reseed_config();
+      "seconds_wrap": test_seconds_wrap();
       default: fail($sformatf("unknown test %s", name));
     endcase
 
@@ -1061,6 +1149,7 @@ module tb_time_counter;
       "reseed_config":
       check(change_in_reseed > 0 && grid_events > pps_events,
             "no change before a boundary inside a re-seed, or no grid point checked");
+      "seconds_wrap": check(wraps_watched == 2 && seconds_wraps == 2, "seconds wraps not reached");
       "reset":
       check(first_cycle_words > 0 && first_cycle_steps > 0 && first_cycle_locks > 0,
             "no request in the first cycle after reset");
