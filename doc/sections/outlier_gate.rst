@@ -65,9 +65,11 @@ entry to QUALIFYING causes one. GATE_ADJUST with Δ applies m = wrap(m - Δ),
 anchor = wrap(anchor - Δ) and o = wrap(o - Δ) to every record. After reset every record is in the restarted
 state.
 
-The records are held in flops, because GATE_ADJUST and the median port reach them outside
-the sample pipeline. Only the warm-up count, run and miss flag are reset. The responses
-come a fixed time after req_valid:
+The records are held in flops, because GATE_ADJUST and the mean port reach them outside
+the sample pipeline. Only the warm-up count, run and miss flag are reset. The other fields
+are not, because every record begins with a starting sample, which sets m, d, o and c, and
+the anchor is only read within a run, whose first sample sets it. The responses come a
+fixed time after req_valid:
 
 .. list-table::
    :header-rows: 1

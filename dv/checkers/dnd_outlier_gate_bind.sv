@@ -10,5 +10,10 @@ bind dnd_outlier_gate dnd_outlier_gate_chk #(
     .resp_accept   (gate.resp_accept),
     .resp_live     (gate.resp_live),
     .resp_real_step(gate.resp_real_step),
-    .run_rec       (run_rec)
+    .run_rec       (run_rec),
+    .warm_rec      (warm_rec),
+    .count_rec     (count_rec),
+    .mean_rec      (mean_rec),
+    .mean_port     (gate.mean_port),
+    .mean          (gate.mean)
 );

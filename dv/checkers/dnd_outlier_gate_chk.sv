@@ -10,7 +10,12 @@ module dnd_outlier_gate_chk #(
     input logic resp_accept,
     input logic resp_live,
     input logic resp_real_step,
-    input logic [3:0] run_rec[NUM_PORTS]
+    input logic [3:0] run_rec[NUM_PORTS],
+    input logic [7:0] warm_rec[NUM_PORTS],
+    input logic [4:0] count_rec[NUM_PORTS],
+    input logic signed [dnd_pkg::OFS_W-1:0] mean_rec[NUM_PORTS],
+    input logic [dnd_pkg::PORT_W-1:0] mean_port,
+    input logic signed [dnd_pkg::OFS_W-1:0] mean
 );
   import dnd_pkg::GATE_SAMPLE;
   import dnd_pkg::GATE_RESTART;
@@ -19,6 +24,8 @@ module dnd_outlier_gate_chk #(
   localparam int SAMPLE_LATENCY = 11;
   localparam int ADJUST_LATENCY = NUM_PORTS + 6;
   localparam logic [3:0] RUN_MAX = 4'd14;
+  localparam logic [4:0] COUNT_MAX = 5'd31;
+  localparam int PORT_INDEX_W = $clog2(NUM_PORTS);
 
   logic outstanding;
 
@@ -56,9 +63,28 @@ module dnd_outlier_gate_chk #(
   a_real_step_rejected :
   assert property (@(posedge clk) disable iff (rst) resp_real_step |-> resp_live && !resp_accept);
 
+  // The mean port shows the record named in the previous cycle
+  logic signed [dnd_pkg::OFS_W-1:0] mean_named;
+  assign mean_named = mean_rec[mean_port[PORT_INDEX_W-1:0]];
+
+  a_mean_port :
+  assert property (@(posedge clk) disable iff (rst) mean === $past(mean_named));
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    logic [4:0] count_last;
+
+    always_ff @(posedge clk) count_last <= count_rec[port];
+
     a_run_bounded :
     assert property (@(posedge clk) disable iff (rst) run_rec[port] <= RUN_MAX);
+
+    // A mean count only counts up by one and saturates. It returns to 0 only with a
+    // start or a real step, which both leave the warm-up count at 1.
+    a_count_step :
+    assert property (@(posedge clk) disable iff (rst)
+        count_rec[port] != count_last |->
+        6'(count_rec[port]) == 6'(count_last) + 6'd1 ||
+        (count_rec[port] == '0 && warm_rec[port] == 8'd1));
   end
 
   // Cover points
@@ -67,5 +93,8 @@ module dnd_outlier_gate_chk #(
 
   c_real_step :
   cover property (@(posedge clk) disable iff (rst) resp_valid && resp_real_step);
+
+  c_count_full :
+  cover property (@(posedge clk) disable iff (rst) count_rec[0] == COUNT_MAX);
 
 endmodule

@@ -1,8 +1,9 @@
-// Outlier gate. We keep one tracker record per port (median, anchor, deviation and the
-// run, miss and warm-up state) and run each SAMPLE, after its issue cycle, through a
-// nine-stage pipeline that reads the record, judges the sample and writes the record
-// back. GATE_ADJUST streams every port's record through the first four stages, and
-// GATE_RESTART only clears the control state, so it is answered on the next cycle.
+// Outlier gate. We keep one tracker record per port (median, anchor, deviation, offset
+// mean and the run, miss, warm-up and mean count state) and run each SAMPLE, after its
+// issue cycle, through a nine-stage pipeline that reads the record, judges the sample,
+// folds it into the mean and writes the record back. GATE_ADJUST streams every port's
+// record through the first four stages, and GATE_RESTART only clears the control state,
+// so it is answered on the next cycle.
 module dnd_outlier_gate #(
     parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
 ) (
@@ -17,6 +18,8 @@ module dnd_outlier_gate #(
 
   localparam int WARM_W = 8;
   localparam int RUN_W = 4;
+  localparam int COUNT_W = 5;
+  localparam int MEAN_SHIFT_W = 3;
   localparam int LO_SUM_W = SEG_W + 1;
   localparam int K_W = 8;
   localparam int HALF_W = 16;
@@ -30,6 +33,7 @@ module dnd_outlier_gate #(
   localparam int WARM_SHIFT = 2;
   localparam logic [WARM_W-1:0] WARM_MAX = '1;
   localparam logic [DIST_W-1:0] DIST_ONE = 1;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   // The servo only names ports below NUM_PORTS, so the low bits of a port number index
   // the records of a smaller build.
@@ -43,6 +47,8 @@ module dnd_outlier_gate #(
   logic [WARM_W-1:0] warm_rec[NUM_PORTS];
   logic [RUN_W-1:0] run_rec[NUM_PORTS];
   logic [NUM_PORTS-1:0] miss_rec;
+  logic signed [OFS_W-1:0] mean_rec[NUM_PORTS];
+  logic [COUNT_W-1:0] count_rec[NUM_PORTS];
 
   // Issue stage
   logic adjust_active;
@@ -52,7 +58,7 @@ module dnd_outlier_gate #(
   logic issue_last;
   logic [PORT_INDEX_W-1:0] issue_port;
   logic [PORT_INDEX_W-1:0] req_index;
-  logic [PORT_INDEX_W-1:0] med_index;
+  logic [PORT_INDEX_W-1:0] mean_index;
   logic signed [OFS_W-1:0] issue_value;
 
   // Pipeline stages
@@ -81,31 +87,40 @@ module dnd_outlier_gate #(
   logic [WARM_W-1:0] warm1;
   logic [RUN_W-1:0] run1;
   logic miss1;
+  logic signed [OFS_W-1:0] mean1;
+  logic [COUNT_W-1:0] count1;
 
   // Stage 2, low and high differences, K*d partial products
   logic [LO_SUM_W-1:0] x_lo2;
   logic [LO_SUM_W-1:0] y_lo2;
+  logic [LO_SUM_W-1:0] z_lo2;
   logic signed [WIDE_HI_W-1:0] x_hi2;
   logic signed [WIDE_HI_W-1:0] y_hi2;
+  logic signed [WIDE_HI_W-1:0] z_hi2;
   logic [PART_W-1:0] kd_lo2;
   logic [PART_W-1:0] kd_hi2;
 
   // Stage 3, borrows and the product sum
   logic [SEG_W-1:0] x_lo3;
   logic [SEG_W-1:0] y_lo3;
+  logic [SEG_W-1:0] z_lo3;
   logic signed [WIDE_HI_W-1:0] x_hi3;
   logic signed [WIDE_HI_W-1:0] y_hi3;
+  logic signed [WIDE_HI_W-1:0] z_hi3;
   /* verilator lint_off UNUSEDSIGNAL */
   // The two fraction bits of K*d fall away in the shift
   logic [PROD_W-1:0] kd3;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Stage 4, wraps and the threshold
+  // Stage 4, wraps, the threshold and the mean shift
   logic signed [OFS_W-1:0] x4;
   logic signed [OFS_W-1:0] y4;
+  logic signed [OFS_W-1:0] z4;
   logic [DIST_W-1:0] thr4;
+  logic [MEAN_SHIFT_W-1:0] mean_shift4;
 
-  // Stage 5, magnitudes and the warm-up median sum
+  // Stage 5, magnitudes, the warm-up median sum and the mean step
+  logic signed [OFS_W-1:0] mean_step5;
   logic [DIST_W-1:0] a5;
   logic [DIST_W-1:0] b5;
   logic b_far5;
@@ -124,6 +139,8 @@ module dnd_outlier_gate #(
   logic [SEG_W-1:0] wm_lo6;
   logic signed [WIDE_HI_W-1:0] wm_hi6;
   logic r_neg6;
+  logic [LO_SUM_W-1:0] mean_lo6;
+  logic signed [WIDE_HI_W-1:0] mean_hi6;
 
   // Stage 7, median step and deviation candidates
   logic [LO_SUM_W-1:0] ms_lo7;
@@ -137,6 +154,8 @@ module dnd_outlier_gate #(
   logic a_gt_d7;
   logic a_lt_d7;
   logic r_neg7;
+  logic [SEG_W-1:0] mean_lo7;
+  logic signed [WIDE_HI_W-1:0] mean_hi7;
 
   // Stage 8, median carry and the deviation
   logic [SEG_W-1:0] ms_lo8;
@@ -146,6 +165,7 @@ module dnd_outlier_gate #(
   logic signed [OFS_W-1:0] wm8;
   logic reject8;
   logic join8;
+  logic signed [OFS_W-1:0] mean8;
 
   // Stage 9, final record
   logic signed [OFS_W-1:0] median9;
@@ -158,6 +178,9 @@ module dnd_outlier_gate #(
   logic live9;
   logic real_step9;
   logic [PORT_INDEX_W-1:0] port9;
+  logic signed [OFS_W-1:0] mean9;
+  logic [COUNT_W-1:0] count9;
+  logic mean_write9;
 
   // Values that ride along unchanged from stage 1 to stage 8
   logic [PORT_INDEX_W-1:0] port_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
@@ -170,6 +193,8 @@ module dnd_outlier_gate #(
   logic miss_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
   logic start_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
   logic warmup_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
+  logic [COUNT_W-1:0] count_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
+  logic signed [OFS_W-1:0] mean_pipe[STAGE_DIFF:STAGE_MAGNITUDE];
 
   logic signed [OFS_W-1:0] quarter_r;
   logic [DIST_W-1:0] dev_floor;
@@ -183,9 +208,10 @@ module dnd_outlier_gate #(
   logic new_anchor;
   logic is_start8;
   logic is_warmup8;
+  logic mean_restart8;
 
-  assign req_index = gate.req_port[PORT_INDEX_W-1:0];
-  assign med_index = gate.mean_port[PORT_INDEX_W-1:0];
+  assign req_index  = gate.req_port[PORT_INDEX_W-1:0];
+  assign mean_index = gate.mean_port[PORT_INDEX_W-1:0];
 
   if (PORT_INDEX_W < PORT_W) begin : g_narrow_ports
     /* verilator lint_off UNUSEDSIGNAL */
@@ -255,20 +281,27 @@ module dnd_outlier_gate #(
     warm1 <= warm_rec[issue_port];
     run1 <= run_rec[issue_port];
     miss1 <= miss_rec[issue_port];
+    mean1 <= mean_rec[issue_port];
+    count1 <= count_rec[issue_port];
   end
 
-  // Stage 2: SAMPLE forms e - m and e - anchor, ADJUST forms m - delta and anchor - delta
+  // Stage 2: SAMPLE forms e - m, e - anchor and e - o, ADJUST forms m - delta,
+  // anchor - delta and o - delta
   always_ff @(posedge clk) begin
     if (adjust_valid[STAGE_READ]) begin
       x_lo2 <= LO_SUM_W'(median1[SEG_W-1:0]) - LO_SUM_W'(value1[SEG_W-1:0]);
       x_hi2 <= hi_ext(median1) - hi_ext(value1);
       y_lo2 <= LO_SUM_W'(anchor1[SEG_W-1:0]) - LO_SUM_W'(value1[SEG_W-1:0]);
       y_hi2 <= hi_ext(anchor1) - hi_ext(value1);
+      z_lo2 <= LO_SUM_W'(mean1[SEG_W-1:0]) - LO_SUM_W'(value1[SEG_W-1:0]);
+      z_hi2 <= hi_ext(mean1) - hi_ext(value1);
     end else begin
       x_lo2 <= LO_SUM_W'(value1[SEG_W-1:0]) - LO_SUM_W'(median1[SEG_W-1:0]);
       x_hi2 <= hi_ext(value1) - hi_ext(median1);
       y_lo2 <= LO_SUM_W'(value1[SEG_W-1:0]) - LO_SUM_W'(anchor1[SEG_W-1:0]);
       y_hi2 <= hi_ext(value1) - hi_ext(anchor1);
+      z_lo2 <= LO_SUM_W'(value1[SEG_W-1:0]) - LO_SUM_W'(mean1[SEG_W-1:0]);
+      z_hi2 <= hi_ext(value1) - hi_ext(mean1);
     end
     kd_lo2 <= csr.gate_cfg.k * dev1[HALF_W-1:0];
     kd_hi2 <= csr.gate_cfg.k * dev1[DIST_W-1:HALF_W];
@@ -280,6 +313,8 @@ module dnd_outlier_gate #(
     y_lo3 <= y_lo2[SEG_W-1:0];
     x_hi3 <= x_hi2 - WIDE_HI_W'(x_lo2[SEG_W]);
     y_hi3 <= y_hi2 - WIDE_HI_W'(y_lo2[SEG_W]);
+    z_lo3 <= z_lo2[SEG_W-1:0];
+    z_hi3 <= z_hi2 - WIDE_HI_W'(z_lo2[SEG_W]);
     kd3   <= {kd_hi2 + PART_W'(kd_lo2[PART_W-1:HALF_W]), kd_lo2[HALF_W-1:0]};
   end
 
@@ -290,7 +325,25 @@ module dnd_outlier_gate #(
   always_ff @(posedge clk) begin
     x4   <= {wrap_hi(x_hi3), x_lo3};
     y4   <= {wrap_hi(y_hi3), y_lo3};
+    z4   <= {wrap_hi(z_hi3), z_lo3};
     thr4 <= (kd_scaled > csr.gate_cfg.floor) ? kd_scaled : csr.gate_cfg.floor;
+  end
+
+  // Stage 4: mean shift g = min(floor(log2(c + 1)), 5)
+  always_ff @(posedge clk) begin
+    if (count_pipe[STAGE_BORROW] == COUNT_MAX) begin
+      mean_shift4 <= MEAN_SHIFT_W'(5);
+    end else if (count_pipe[STAGE_BORROW] >= COUNT_W'(15)) begin
+      mean_shift4 <= MEAN_SHIFT_W'(4);
+    end else if (count_pipe[STAGE_BORROW] >= COUNT_W'(7)) begin
+      mean_shift4 <= MEAN_SHIFT_W'(3);
+    end else if (count_pipe[STAGE_BORROW] >= COUNT_W'(3)) begin
+      mean_shift4 <= MEAN_SHIFT_W'(2);
+    end else if (count_pipe[STAGE_BORROW] >= COUNT_W'(1)) begin
+      mean_shift4 <= MEAN_SHIFT_W'(1);
+    end else begin
+      mean_shift4 <= MEAN_SHIFT_W'(0);
+    end
   end
 
   // Stage 5: magnitudes, warm-up median m + (r >>> 2)
@@ -304,6 +357,7 @@ module dnd_outlier_gate #(
     wm_lo5 <= LO_SUM_W'(median_pipe[STAGE_WRAP][SEG_W-1:0]) + LO_SUM_W'(quarter_r[SEG_W-1:0]);
     wm_hi5 <= hi_ext(median_pipe[STAGE_WRAP]) + hi_ext(quarter_r);
     thr5 <= thr4;
+    mean_step5 <= z4 >>> mean_shift4;
   end
 
   // Stage 6: judge, median step s = min(a, max(d >> 3, 1))
@@ -320,6 +374,19 @@ module dnd_outlier_gate #(
     wm_lo6  <= wm_lo5[SEG_W-1:0];
     wm_hi6  <= wm_hi5 + WIDE_HI_W'(wm_lo5[SEG_W]);
     r_neg6  <= r_neg5;
+  end
+
+  // Stage 6: mean sum o + (wrap(e - o) >>> g)
+  always_ff @(posedge clk) begin
+    mean_lo6 <= LO_SUM_W'(mean_pipe[STAGE_MAGNITUDE][SEG_W-1:0]) + LO_SUM_W'(mean_step5[SEG_W-1:0]);
+    mean_hi6 <= hi_ext(mean_pipe[STAGE_MAGNITUDE]) + hi_ext(mean_step5);
+  end
+
+  // Stages 7 and 8: mean carry and wrap
+  always_ff @(posedge clk) begin
+    mean_lo7 <= mean_lo6[SEG_W-1:0];
+    mean_hi7 <= mean_hi6 + WIDE_HI_W'(mean_lo6[SEG_W]);
+    mean8 <= {wrap_hi(mean_hi7), mean_lo7};
   end
 
   // Stage 7: median step low segment, deviation candidates
@@ -431,6 +498,22 @@ module dnd_outlier_gate #(
     end
   end
 
+  // Stage 9: offset mean, set to e by a start or a real step, else moved by a sample
+  // within the threshold
+  assign mean_restart8 = is_start8 || (!is_warmup8 && joins_run && run_hits_len);
+
+  always_ff @(posedge clk) begin
+    mean_write9 <= mean_restart8 || !reject8;
+    if (mean_restart8) begin
+      mean9  <= value_pipe[STAGE_STEP_HIGH];
+      count9 <= '0;
+    end else begin
+      mean9 <= mean8;
+      count9 <= (count_pipe[STAGE_STEP_HIGH] == COUNT_MAX) ? COUNT_MAX :
+          count_pipe[STAGE_STEP_HIGH] + 1'b1;
+    end
+  end
+
   // Values carried along the pipeline
   always_ff @(posedge clk) begin
     port_pipe[STAGE_DIFF] <= port1;
@@ -443,6 +526,8 @@ module dnd_outlier_gate #(
     miss_pipe[STAGE_DIFF] <= miss1;
     start_pipe[STAGE_DIFF] <= warm1 == '0;
     warmup_pipe[STAGE_DIFF] <= warm1 != '0 && warm1 < csr.gate_cfg.warmup;
+    count_pipe[STAGE_DIFF] <= count1;
+    mean_pipe[STAGE_DIFF] <= mean1;
     for (int stage = STAGE_BORROW; stage <= STAGE_STEP_HIGH; stage++) begin
       port_pipe[stage] <= port_pipe[stage-1];
       value_pipe[stage] <= value_pipe[stage-1];
@@ -454,6 +539,10 @@ module dnd_outlier_gate #(
       miss_pipe[stage] <= miss_pipe[stage-1];
       start_pipe[stage] <= start_pipe[stage-1];
       warmup_pipe[stage] <= warmup_pipe[stage-1];
+      count_pipe[stage] <= count_pipe[stage-1];
+    end
+    for (int stage = STAGE_BORROW; stage <= STAGE_MAGNITUDE; stage++) begin
+      mean_pipe[stage] <= mean_pipe[stage-1];
     end
   end
 
@@ -462,10 +551,15 @@ module dnd_outlier_gate #(
     if (adjust_valid[STAGE_WRAP]) begin
       median_rec[port_pipe[STAGE_WRAP]] <= x4;
       anchor_rec[port_pipe[STAGE_WRAP]] <= y4;
+      mean_rec[port_pipe[STAGE_WRAP]]   <= z4;
     end else if (sample_valid[STAGE_RECORD]) begin
       median_rec[port9] <= median9;
       anchor_rec[port9] <= anchor9;
       dev_rec[port9] <= dev9;
+      if (mean_write9) begin
+        mean_rec[port9]  <= mean9;
+        count_rec[port9] <= count9;
+      end
     end
   end
 
@@ -502,9 +596,9 @@ module dnd_outlier_gate #(
     gate.resp_real_step <= sample_valid[STAGE_RECORD] && real_step9;
   end
 
-  // Median port for build-out and the seconds check
+  // Mean port for build-out and the seconds check
   always_ff @(posedge clk) begin
-    gate.mean <= median_rec[med_index];
+    gate.mean <= mean_rec[mean_index];
   end
 
 endmodule

@@ -1,4 +1,5 @@
-// Outlier gate unit bench, replays the model's vector file
+// Outlier gate unit bench: the model's vector file and the delayed-message runs, checked
+// against a tracker model of its own
 module tb_outlier_gate #(
     parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
 );
@@ -6,7 +7,7 @@ module tb_outlier_gate #(
 
   localparam string VectorBase = "dv/tests/cases/outlier_gate_vectors";
   localparam int ResponseTimeout = 400;
-  localparam int MedianSettle = 4;
+  localparam int MeanSettle = 4;
   localparam int WatchdogCycles = 2_000_000;
   localparam int MaxReports = 10;
 
@@ -14,6 +15,27 @@ module tb_outlier_gate #(
   localparam int SampleLatency = 11;
   localparam int RestartLatency = 1;
   localparam int AdjustLatency = NUM_PORTS + 6;
+
+  // Offset format and the register defaults of the gate
+  localparam longint Ns = 64'd65536;
+  localparam longint OfsSpan = 64'd16_000_000_000 * Ns;
+  localparam longint OfsHalf = OfsSpan / 2;
+  localparam longint DistMax = 64'hFFFF_FFFF;
+  localparam int WarmMax = 255;
+  localparam int CountMax = 31;
+  localparam int DefaultK = 16;
+  localparam int DefaultWarmup = 16;
+  localparam int DefaultRunLen = 4;
+  localparam longint DefaultFloor = 20 * Ns;
+  localparam longint DefaultTol = 50 * Ns;
+  localparam longint DefaultDevInit = 4 * Ns;
+
+  // Delayed-message runs: a message 3 us late among on-time ones within 1 ns, and the
+  // largest distance of the mean from the on-time value
+  localparam longint Delay = 3000 * Ns;
+  localparam longint Jitter = Ns;
+  localparam longint MeanTolerance = 2 * Ns;
+  localparam int DelayedRunSamples = 40;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -37,6 +59,7 @@ module tb_outlier_gate #(
   int errors = 0;
   int requests = 0;
   int line_number = 0;
+  string place = "";
   bit check_latency = 1'b0;
 
   // Watchdog
@@ -50,7 +73,7 @@ module tb_outlier_gate #(
   function automatic void mismatch(string what, longint expected, longint seen);
     errors++;
     if (errors <= MaxReports) begin
-      $display("MISMATCH line %0d: %s expected %0d seen %0d", line_number, what, expected, seen);
+      $display("MISMATCH %s: %s expected %0d seen %0d", place, what, expected, seen);
     end
   endfunction
 
@@ -97,10 +120,244 @@ module tb_outlier_gate #(
     requests++;
   endtask
 
-  task automatic read_median(input int port, output longint value);
+  task automatic read_mean(input int port, output longint value);
     gate_if.mean_port <= PORT_W'(port);
-    repeat (MedianSettle) @(posedge clk);
+    repeat (MeanSettle) @(posedge clk);
     value = longint'(gate_if.mean);
+  endtask
+
+  // Tracker model
+  int cfg_k;
+  int cfg_warmup;
+  int cfg_run_len;
+  longint cfg_floor;
+  longint cfg_tol;
+  longint cfg_dev_init;
+
+  longint ref_median[NUM_PORTS];
+  longint ref_anchor[NUM_PORTS];
+  longint ref_dev[NUM_PORTS];
+  longint ref_mean[NUM_PORTS];
+  int ref_count[NUM_PORTS];
+  int ref_warm[NUM_PORTS];
+  int ref_run[NUM_PORTS];
+  bit ref_miss[NUM_PORTS];
+  bit ref_known[NUM_PORTS];
+
+  function automatic longint wrap(longint x);
+    longint res = x % OfsSpan;
+    if (res >= OfsHalf) res -= OfsSpan;
+    else if (res < -OfsHalf) res += OfsSpan;
+    return res;
+  endfunction
+
+  function automatic longint abs_value(longint x);
+    return (x < 0) ? -x : x;
+  endfunction
+
+  function automatic longint min_value(longint x, longint y);
+    return (x < y) ? x : y;
+  endfunction
+
+  function automatic longint max_value(longint x, longint y);
+    return (x > y) ? x : y;
+  endfunction
+
+  function automatic void model_config(int k, int warmup, int run_len, longint floor, longint tol,
+                                       longint dev_init);
+    cfg_k = k;
+    cfg_warmup = warmup;
+    cfg_run_len = run_len;
+    cfg_floor = floor;
+    cfg_tol = tol;
+    cfg_dev_init = dev_init;
+  endfunction
+
+  function automatic void model_reset();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      ref_warm[port]  = 0;
+      ref_run[port]   = 0;
+      ref_miss[port]  = 1'b0;
+      ref_known[port] = 1'b0;
+    end
+  endfunction
+
+  function automatic void model_restart(int port);
+    ref_warm[port] = 0;
+    ref_run[port]  = 0;
+    ref_miss[port] = 1'b0;
+  endfunction
+
+  function automatic void model_adjust(longint delta);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      ref_median[port] = wrap(ref_median[port] - delta);
+      ref_anchor[port] = wrap(ref_anchor[port] - delta);
+      ref_mean[port]   = wrap(ref_mean[port] - delta);
+    end
+  endfunction
+
+  function automatic void model_sample(int port, longint e, output bit accept, output bit live,
+                                       output bit real_step);
+    longint r = wrap(e - ref_median[port]);
+    longint a = min_value(abs_value(r), DistMax);
+    longint dev = ref_dev[port];
+    longint thr = max_value(min_value((cfg_k * dev) >> 2, DistMax), cfg_floor);
+    longint step;
+    bit start = ref_warm[port] == 0;
+    int shift;
+
+    accept = 1'b1;
+    live = 1'b1;
+    real_step = 1'b0;
+    if (start) begin
+      ref_median[port] = e;
+      dev = cfg_dev_init;
+      ref_run[port] = 0;
+      ref_miss[port] = 1'b0;
+      ref_known[port] = 1'b1;
+    end else if (ref_warm[port] < cfg_warmup) begin
+      ref_median[port] = wrap(ref_median[port] + (r >>> 2));
+      dev = dev + ((a - dev) >>> 2);
+      ref_run[port] = 0;
+      ref_miss[port] = 1'b0;
+    end else begin
+      accept = a <= thr;
+      live   = accept;
+      step   = min_value(a, max_value(dev >> 3, 1));
+      if (r > 0) ref_median[port] = wrap(ref_median[port] + step);
+      else if (r < 0) ref_median[port] = wrap(ref_median[port] - step);
+      if (a > dev) dev = dev + max_value(dev >> 4, 1);
+      else if (a < dev) dev = dev - (dev >> 4);
+
+      // Runs of rejected samples
+      if (accept) begin
+        ref_run[port]  = 0;
+        ref_miss[port] = 1'b0;
+      end else if (ref_run[port] == 0) begin
+        ref_anchor[port] = e;
+        ref_run[port] = 1;
+        ref_miss[port] = 1'b0;
+      end else if (abs_value(wrap(e - ref_anchor[port])) <= cfg_tol) begin
+        live = 1'b1;
+        ref_miss[port] = 1'b0;
+        if (ref_run[port] + 1 >= cfg_run_len) begin
+          real_step = 1'b1;
+          ref_median[port] = e;
+          dev = cfg_dev_init;
+          ref_run[port] = 0;
+        end else begin
+          ref_run[port]++;
+        end
+      end else if (ref_run[port] < 2 || ref_miss[port]) begin
+        ref_anchor[port] = e;
+        ref_run[port] = 1;
+        ref_miss[port] = 1'b0;
+      end else begin
+        ref_miss[port] = 1'b1;
+      end
+    end
+    ref_dev[port]  = min_value(max_value(dev, 1), DistMax);
+    ref_warm[port] = real_step ? 1 : (ref_warm[port] + 1 > WarmMax) ? WarmMax : ref_warm[port] + 1;
+
+    // Offset mean
+    if (start || real_step) begin
+      ref_mean[port]  = e;
+      ref_count[port] = 0;
+    end else if (a <= thr) begin
+      shift = 0;
+      while (shift < 5 && (ref_count[port] + 1) >> (shift + 1) != 0) shift++;
+      ref_mean[port]  = wrap(ref_mean[port] + (wrap(e - ref_mean[port]) >>> shift));
+      ref_count[port] = (ref_count[port] == CountMax) ? CountMax : ref_count[port] + 1;
+    end
+  endfunction
+
+  // Sample of the delayed-message runs, checked against the bench's model
+  task automatic checked_sample(input int port, input longint e, output longint mean);
+    logic accept;
+    logic live;
+    logic real_step;
+    bit   ref_accept;
+    bit   ref_live;
+    bit   ref_real_step;
+
+    request(GATE_SAMPLE, port, e, accept, live, real_step);
+    model_sample(port, e, ref_accept, ref_live, ref_real_step);
+    if (accept !== ref_accept) mismatch("accept", longint'(ref_accept), longint'(accept));
+    if (live !== ref_live) mismatch("live", longint'(ref_live), longint'(live));
+    if (real_step !== ref_real_step) begin
+      mismatch("real_step", longint'(ref_real_step), longint'(real_step));
+    end
+    if (dut.median_rec[port] !== ref_median[port]) begin
+      mismatch($sformatf("median of port %0d", port), ref_median[port], dut.median_rec[port]);
+    end
+    read_mean(port, mean);
+    if (mean !== ref_mean[port]) begin
+      mismatch($sformatf("mean of port %0d", port), ref_mean[port], mean);
+    end
+    checks++;
+  endtask
+
+  // One message 3 us late at sample number late_at of a restarted record. The mean must
+  // stay within MeanTolerance of the on-time value from sample number from_sample on.
+  task automatic delayed_run(input int port, input int late_at, input int from_sample);
+    longint centre = wrap(longint'({$urandom(), $urandom()}));
+    longint mean;
+    longint distance;
+    longint worst = 0;
+    logic   accept;
+    logic   live;
+    logic   real_step;
+
+    // An earlier life of the record, 5 us away
+    for (int n = 1; n <= 20; n++) begin
+      place = $sformatf("port %0d, earlier sample %0d", port, n);
+      checked_sample(port, wrap(centre + 5000 * Ns), mean);
+    end
+    request(GATE_RESTART, port, 0, accept, live, real_step);
+    model_restart(port);
+
+    for (int n = 1; n <= DelayedRunSamples; n++) begin
+      longint e = wrap(centre + longint'($urandom_range(0, 2 * Jitter)) - Jitter);
+      if (n == late_at) e = wrap(e - Delay);
+      place = $sformatf("port %0d, late at %0d, sample %0d", port, late_at, n);
+      checked_sample(port, e, mean);
+      distance = abs_value(wrap(mean - centre));
+      if (n >= from_sample) begin
+        worst = max_value(worst, distance);
+        if (distance > MeanTolerance) begin
+          mismatch("distance of the mean from the on-time value", MeanTolerance, distance);
+        end
+      end
+    end
+    $display(
+        "late sample %0d on port %0d: mean at most %0d raw from the on-time value from sample %0d on",
+        late_at, port, worst, from_sample);
+  endtask
+
+  task automatic delayed_runs(string test);
+    apply_reset();
+    model_reset();
+    csr_if.gate_cfg.k       <= 8'(DefaultK);
+    csr_if.gate_cfg.warmup  <= 8'(DefaultWarmup);
+    csr_if.gate_cfg.run_len <= 4'(DefaultRunLen);
+    csr_if.gate_cfg.floor   <= DIST_W'(DefaultFloor);
+    csr_if.gate_cfg.run_tol <= DIST_W'(DefaultTol);
+    csr_if.gate_cfg.d_init  <= DIST_W'(DefaultDevInit);
+    model_config(DefaultK, DefaultWarmup, DefaultRunLen, DefaultFloor, DefaultTol, DefaultDevInit);
+    repeat (2) @(posedge clk);
+
+    // A late message in warm-up lies beyond thr and leaves the mean alone
+    if (test inside {"warmup_delayed", "all", "latency"}) begin
+      for (int late_at = 2; late_at <= 6; late_at++) begin
+        delayed_run(late_at % NUM_PORTS, late_at, 1);
+      end
+    end
+
+    // A late first sample only holds the place. With the register defaults the next
+    // sample is beyond thr and the third is the first that counts.
+    if (test inside {"first_delayed", "all", "latency"}) begin
+      delayed_run(1, 1, 3);
+    end
   endtask
 
   initial begin
@@ -121,6 +378,10 @@ module tb_outlier_gate #(
     logic live;
     logic real_step;
     longint median;
+    longint mean;
+    bit ref_accept;
+    bit ref_live;
+    bit ref_real_step;
 
     if (!$value$plusargs("test=%s", test)) test = "all";
     check_latency = test == "latency";
@@ -130,7 +391,9 @@ module tb_outlier_gate #(
     gate_if.req_value = '0;
     gate_if.mean_port = '0;
     csr_if.gate_cfg = '0;
+    model_config(0, 0, 0, 0, 0, 0);
     apply_reset();
+    model_reset();
 
     // The eight-port file keeps its plain name
     vector_file = (NUM_PORTS == 8) ? {VectorBase, ".txt"} :
@@ -144,6 +407,7 @@ module tb_outlier_gate #(
         line, fd
     ) > 0) begin
       line_number++;
+      place = $sformatf("line %0d", line_number);
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
       if ($sscanf(line, "%s", kind) != 1) $fatal(1, "line %0d: unparsed", line_number);
 
@@ -168,7 +432,10 @@ module tb_outlier_gate #(
       if (!active) continue;
 
       case (kind)
-        "X": apply_reset();
+        "X": begin
+          apply_reset();
+          model_reset();
+        end
 
         "C": begin
           fields = $sscanf(
@@ -190,6 +457,8 @@ module tb_outlier_gate #(
           csr_if.gate_cfg.floor   <= DIST_W'(args[3]);
           csr_if.gate_cfg.run_tol <= DIST_W'(args[4]);
           csr_if.gate_cfg.d_init  <= DIST_W'(args[5]);
+          model_config(int'(args[0] & 'hFF), int'(args[1] & 'hFF), int'(args[2] & 'hF),
+                       args[3] & DistMax, args[4] & DistMax, args[5] & DistMax);
           repeat (2) @(posedge clk);
         end
 
@@ -199,12 +468,22 @@ module tb_outlier_gate #(
           if (fields != 7) $fatal(1, "line %0d: unparsed", line_number);
           if (port >= NUM_PORTS) $fatal(1, "line %0d: no port %0d in the build", line_number, port);
           request(op, port, value, accept, live, real_step);
-          if (op == GATE_SAMPLE) begin
-            if (accept !== 1'(args[0])) mismatch("accept", args[0], longint'(accept));
-            if (live !== 1'(args[1])) mismatch("live", args[1], longint'(live));
-            if (real_step !== 1'(args[2])) mismatch("real_step", args[2], longint'(real_step));
-            checks++;
-          end
+          case (op)
+            GATE_SAMPLE: begin
+              if (accept !== 1'(args[0])) mismatch("accept", args[0], longint'(accept));
+              if (live !== 1'(args[1])) mismatch("live", args[1], longint'(live));
+              if (real_step !== 1'(args[2])) mismatch("real_step", args[2], longint'(real_step));
+
+              // The bench's model must agree with the vector file
+              model_sample(port, value, ref_accept, ref_live, ref_real_step);
+              if (ref_accept != 1'(args[0])) mismatch("model accept", args[0], ref_accept);
+              if (ref_live != 1'(args[1])) mismatch("model live", args[1], ref_live);
+              if (ref_real_step != 1'(args[2])) mismatch("model real_step", args[2], ref_real_step);
+              checks++;
+            end
+            GATE_RESTART: model_restart(port);
+            default: model_adjust(value);
+          endcase
         end
 
         "M": begin
@@ -212,8 +491,17 @@ module tb_outlier_gate #(
             $fatal(1, "line %0d: unparsed", line_number);
           end
           if (port >= NUM_PORTS) $fatal(1, "line %0d: no port %0d in the build", line_number, port);
-          read_median(port, median);
-          if (median !== value) mismatch($sformatf("median of port %0d", port), value, median);
+          read_mean(port, mean);
+          if (mean !== value) mismatch($sformatf("mean of port %0d", port), value, mean);
+          if (!ref_known[port] || ref_mean[port] != value) begin
+            mismatch($sformatf("model mean of port %0d", port), value, ref_mean[port]);
+          end
+
+          // The file has no medians, so the bench's model gives them
+          median = longint'(dut.median_rec[port]);
+          if (median !== ref_median[port]) begin
+            mismatch($sformatf("median of port %0d", port), ref_median[port], median);
+          end
           checks++;
         end
 
@@ -221,6 +509,8 @@ module tb_outlier_gate #(
       endcase
     end
     $fclose(fd);
+
+    if (test inside {"warmup_delayed", "first_delayed", "all", "latency"}) delayed_runs(test);
 
     $display("outlier gate: test %s, %0d requests, %0d checks, %0d mismatches", test, requests,
              checks, errors);
