@@ -87,9 +87,12 @@ module tb_servo_select #(
     end
   endtask
 
+  // A long run re-arms the watchdog at each of its steps
+  int watchdog_start = 0;
+
   always @(posedge clk) begin
     cycles <= cycles + 1;
-    if (cycles > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycles);
+    if (cycles - watchdog_start > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycles);
   end
 
   function automatic longint floor_div(input longint a, input longint b);
@@ -103,6 +106,10 @@ module tb_servo_select #(
     return a - floor_div(a, b) * b;
   endfunction
 
+  function automatic longint ceil_div(input longint a, input longint b);
+    return -floor_div(-a, b);
+  endfunction
+
   // Counter responder
   longint step_total = 0;
   int steps_taken = 0;
@@ -111,6 +118,7 @@ module tb_servo_select #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      step_total <= 0;
       bus.epoch <= '0;
       bus.step_valid <= 1'b0;
       ctl.freq_ready <= 1'b0;
@@ -157,6 +165,7 @@ module tb_servo_select #(
     if (rst) begin
       loop_pending <= -1;
       integ <= 0;
+      loop_ops.delete();
     end else if (loop.req_valid) begin
       loop_ops.push_back(loop.req_op);
       if (loop.req_op == LOOP_UPDATE) integ <= integ + longint'(loop.req_u);
@@ -236,18 +245,32 @@ module tb_servo_select #(
   longint master_ns = 0;
   logic [DIST_W-1:0] delay[NUM_PORTS];
 
-  function automatic stamp_t arrival(input int port);
-    longint sub;
-    longint sec;
+  // Stamp of a time given as raw units after the start of second sec
+  function automatic stamp_t stamp_of(input longint sec, input longint sub);
     stamp_t s;
-    sub = master_ns * NS_RAW + longint'(delay[port]) - (master_ahead[port] - step_total);
-    sec = master_sec + floor_div(sub, SEC_RAW);
+    s.sec = SEC_W'(sec + floor_div(sub, SEC_RAW));
     sub = floor_mod(sub, SEC_RAW);
-    s.sec = SEC_W'(sec);
     s.ns = NS_W'(sub / NS_RAW);
     s.frac = 16'(sub % NS_RAW);
     return s;
   endfunction
+
+  function automatic stamp_t arrival(input int port);
+    return stamp_of(master_sec, master_ns * NS_RAW + longint'(delay[port]) -
+        (master_ahead[port] - step_total));
+  endfunction
+
+  // One message into the servo, back once it is taken
+  task automatic present(input int port, input time_msg_t m, input stamp_t s);
+    @(posedge clk);
+    queue.valid <= 1'b1;
+    queue.data.port <= PORT_W'(port);
+    queue.data.msg.payload <= PAYLOAD_W'(m);
+    queue.data.msg.stamp <= s;
+    queue.data.msg.epoch <= bus.epoch;
+    do @(posedge clk); while (!queue.ready);
+    queue.valid <= 1'b0;
+  endtask
 
   // One time message from the port's master, quality 2, identity = port
   task automatic send_time(input int port);
@@ -258,14 +281,7 @@ module tb_servo_select #(
     m.sec_low = 4'(master_sec % 16);
     m.quality = 4'd2;
     m.identity = 4'(port);
-    @(posedge clk);
-    queue.valid <= 1'b1;
-    queue.data.port <= PORT_W'(port);
-    queue.data.msg.payload <= PAYLOAD_W'(m);
-    queue.data.msg.stamp <= arrival(port);
-    queue.data.msg.epoch <= bus.epoch;
-    do @(posedge clk); while (!queue.ready);
-    queue.valid <= 1'b0;
+    present(port, m, arrival(port));
     repeat (100) @(posedge clk);
     master_ns += MSG_NS;
     if (master_ns >= 1_000_000_000) begin
@@ -323,6 +339,190 @@ module tb_servo_select #(
       csr.port_cfg[port].path_delay = delay[port];
       master_ahead[port] = 0;
     end
+  endtask
+
+  // Failover scenario
+  localparam int FAILOVERS = 2000;
+  localparam int LIVE_UPDATES = 60;
+  localparam int FAILOVER_QUALIFY = 4;
+  localparam int FAILOVER_LOSS = 3;
+  localparam int SELECT_TICKS = 4;
+  localparam int SPARE_UPDATES = 8;
+  localparam longint unsigned SEED_BASE = 64'd7_340_000;
+
+  // Scenario times are counted in thirds of a raw unit, so that a 5/3 ns cycle is whole
+  localparam longint THIRDS_NS = 3 * NS_RAW;
+  localparam longint THIRDS_CYCLE = 5 * NS_RAW;
+  localparam longint THIRDS_INTERVAL = 3 * SEC_RAW / 65_536;
+  localparam longint THIRDS_JITTER = 8 * THIRDS_NS;
+  localparam longint THIRDS_LEAD = 2000 * THIRDS_NS;
+  localparam longint APART_NS = 1003;
+  localparam longint MOVE_LIMIT = 4 * NS_RAW;
+
+  longint unsigned random_state;
+
+  function automatic longint unsigned next_random();
+    longint unsigned z;
+    random_state += 64'h9E37_79B9_7F4A_7C15;
+    z = random_state;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic longint uniform(input longint low, input longint high);
+    return low + longint'(next_random() % 64'(high - low + 1));
+  endfunction
+
+  // Masters A (preferred) and B, 1,003 ns apart. Both run at +40 ppm, and our time is ideal
+  // at their rate, as the locked loop holds it, so e carries no drift. The loop's own motion
+  // shifts e alike on both ports and cancels in o_B - o_A, so it is left out. Note that o_A
+  // stops at A's last update while o_B takes three more, so a frequency error left in the
+  // loop would not cancel.
+  int port_a;
+  int port_b;
+  longint lead[2];
+  longint launch_phase[2];
+  longint stamp_phase;
+
+  // Master role 0 is A, 1 is B. Each master launches on its first cycle at or after
+  // update index / 65,536 s of its time and carries that time truncated to whole ns. We
+  // stamp the arrival with our time in the cycle it lands in.
+  task automatic send_update(input int role, input int index);
+    int port;
+    longint launch;
+    longint carried;
+    longint landing;
+    longint stamp;
+    time_msg_t m;
+    port = role == 0 ? port_a : port_b;
+    launch = longint'(index + 1) * THIRDS_INTERVAL - launch_phase[role];
+    launch = launch_phase[role] + ceil_div(launch, THIRDS_CYCLE) * THIRDS_CYCLE;
+    carried = launch / THIRDS_NS;
+    landing = launch - lead[role] + 3 * longint'(delay[port]) +
+        uniform(-THIRDS_JITTER, THIRDS_JITTER);
+    stamp = stamp_phase + floor_div(landing - stamp_phase, THIRDS_CYCLE) * THIRDS_CYCLE;
+    m = '0;
+    m.msg_type = MSG_TIME;
+    m.ns = NS_W'(carried % 1_000_000_000);
+    m.sec_low = 4'((BASE_SEC + carried / 1_000_000_000) % 16);
+    m.quality = 4'd2;
+    m.identity = 4'(port);
+    present(port, m, stamp_of(BASE_SEC, floor_div(stamp, 3) + step_total));
+  endtask
+
+  // Back at the message boundary, so that the interval's updates are in before the tick
+  task automatic settle();
+    do @(posedge clk); while (!queue.ready);
+    repeat (2) @(posedge clk);
+  endtask
+
+  function automatic longint pbo_raw();
+    return longint'($signed(csr.pbo.sec)) * SEC_RAW + longint'(csr.pbo.ns) * NS_RAW +
+        longint'(csr.pbo.frac);
+  endfunction
+
+  // Ticks, the loss of A and the selection of B, counted from the last reset
+  int ticks_seen = 0;
+  int loss_tick = -1;
+  int select_tick = -1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ticks_seen <= 0;
+      loss_tick <= -1;
+      select_tick <= -1;
+    end else begin
+      if (ticks.upd_tick) ticks_seen <= ticks_seen + 1;
+      if (csr.port_failed[port_a] && loss_tick < 0) loss_tick <= ticks_seen;
+      if (csr.servo_events.select_change && csr.src_port == PORT_W'(port_b) && select_tick < 0)
+        select_tick <= ticks_seen;
+    end
+  end
+
+  int beyond_limit = 0;
+  real square_sum = 0.0;
+  longint worst_move = 0;
+
+  task automatic run_failover(input int index);
+    int commits;
+    int holdovers;
+    int update;
+    longint pbo_before;
+    longint moved;
+    string tag;
+    tag = $sformatf("failover %0d", index);
+    random_state = SEED_BASE + 64'(index);
+    port_a = index % 2;
+    port_b = 1 - port_a;
+    lead[0] = uniform(-THIRDS_LEAD, THIRDS_LEAD);
+    lead[1] = lead[0] + APART_NS * THIRDS_NS;
+    launch_phase[0] = uniform(0, THIRDS_CYCLE - 1);
+    launch_phase[1] = uniform(0, THIRDS_CYCLE - 1);
+    stamp_phase = uniform(0, THIRDS_CYCLE - 1);
+
+    // Fresh logic, so both trackers start afresh
+    @(posedge clk);
+    rst <= 1'b1;
+    configure();
+    csr.gate_cfg.k = 8'd16;
+    csr.gate_cfg.warmup = 8'd16;
+    csr.gate_cfg.run_len = 4'd4;
+    csr.gate_cfg.floor = 32'd20 << 16;
+    csr.gate_cfg.d_init = 32'd4 << 16;
+    csr.sel_cfg.qualify_count = 8'(FAILOVER_QUALIFY);
+    csr.sel_cfg.loss_count = 8'(FAILOVER_LOSS);
+    csr.sel_cfg.hold_off = 16'd32;
+    csr.port_cfg[port_b].priority_level = 4'd1;
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    watchdog_start = cycles;
+    commits = commit_pulses;
+    holdovers = holdover_events;
+    repeat (5) @(posedge clk);
+    csr.port_cfg[port_a].enable <= 1'b1;
+    csr.port_cfg[port_b].enable <= 1'b1;
+    repeat (20) @(posedge clk);
+    check(sel.state[port_a] == PORT_QUALIFYING && sel.state[port_b] == PORT_QUALIFYING,
+          {tag, ", both ports QUALIFYING"});
+
+    // Both live, A first in every interval so that it is selected
+    for (update = 0; update < LIVE_UPDATES; update++) begin
+      send_update(0, update);
+      send_update(1, update);
+      settle();
+      upd_tick();
+    end
+    check(sel.state[port_a] == PORT_SELECTED && sel.state[port_b] == PORT_STANDBY,
+          {tag, ", A selected, B STANDBY"});
+    check(commit_pulses == commits + 1, {tag, ", one commit for A"});
+    check_agree({tag, ", before the loss"});
+    pbo_before = pbo_raw();
+
+    // A silent
+    while (update < LIVE_UPDATES + FAILOVER_LOSS + SELECT_TICKS + SPARE_UPDATES &&
+           !(loss_tick >= 0 && ticks_seen >= loss_tick + SELECT_TICKS)) begin
+      send_update(1, update);
+      settle();
+      upd_tick();
+      update++;
+    end
+    check(loss_tick == LIVE_UPDATES + FAILOVER_LOSS,
+          $sformatf("%s, loss of A on tick %0d", tag, loss_tick));
+    check(select_tick >= 0 && select_tick - loss_tick < SELECT_TICKS,
+          $sformatf("%s, B selected %0d ticks after the loss", tag, select_tick - loss_tick));
+    check(sel.state[port_b] == PORT_SELECTED && commit_pulses == commits + 2,
+          {tag, ", B selected by one commit"});
+    check(holdover_events == holdovers, {tag, ", no HOLDOVER"});
+    check_agree({tag, ", after the failover"});
+
+    moved = pbo_raw() - pbo_before - APART_NS * NS_RAW;
+    check(moved <= MOVE_LIMIT && moved >= -MOVE_LIMIT,
+          $sformatf("%s, output moved %.3f ns", tag, real'(moved) / NS_RAW));
+    if (moved > MOVE_LIMIT || moved < -MOVE_LIMIT) beyond_limit++;
+    square_sum += (real'(moved) / NS_RAW) ** 2;
+    if (moved < 0) moved = -moved;
+    if (moved > worst_move) worst_move = moved;
   endtask
 
   initial begin
@@ -404,7 +604,15 @@ module tb_servo_select #(
       check(commit_pulses == 2 && sel.state[0] == PORT_SELECTED, "second commit taken");
       check_agree("first selection after the refusal");
       check(csr.mode == MODE_ACQUIRE && select_events == 1, "ACQUIRE, one select_change event");
-      check(steps_taken == 1, "first selection steps by m_B");
+      check(steps_taken == 1, "first selection steps by o_B");
+    end
+
+    // Output motion over many failovers to a standby 1,003 ns away
+    if (test == "failover_many") begin
+      for (int index = 0; index < FAILOVERS; index++) run_failover(index);
+      $display("failover_many: %0d failovers, %0d moved beyond 4 ns, rms %.3f ns, worst %.3f ns",
+               FAILOVERS, beyond_limit, $sqrt(square_sum / FAILOVERS),
+               real'(worst_move) / NS_RAW);
     end
 
     repeat (50) @(posedge clk);
