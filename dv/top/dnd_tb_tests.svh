@@ -1893,6 +1893,12 @@ initial begin
     "value_loop": test_value_loop();
     "value_hold": test_value_hold();
     "upd_range": test_upd_range();
+    "return_delayed": test_return_delayed();
+    "failover_repeat": test_failover_repeat();
+    "switch_late": test_switch_late();
+    "seconds_wrap": test_seconds_wrap();
+    "time_wrap": test_time_wrap();
+    "far_master": test_far_master();
     default: begin
       $display("TEST FAILED");
       $fatal(1, "unknown test %s", name);

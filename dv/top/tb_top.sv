@@ -327,5 +327,7 @@ module tb_top #(
   `include "dnd_tb_tests.svh"
   `include "dnd_tb_reset_async.svh"
   `include "dnd_tb_value_tests.svh"
+  `include "dnd_tb_buildout_tests.svh"
+  `include "dnd_tb_servo_tests.svh"
 
 endmodule
