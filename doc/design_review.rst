@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had only the
 requirements and the plan and worked concrete cases through it. A second reading of the
 plan and the requirements added rows 11 to 14, and the protocol models added row 15.
-Every row held for the plan and was fixed there. The last column names the test that
+Every row held for the plan and was fixed there. Rows 16 to 20 were found after release
+1.1 by working the requirements' scenarios through the design, and were fixed in the
+specification, the RTL and the checkers. The last column names the test that
 covers the row now; a test is given as suite/test of make test.
 
 .. list-table::
@@ -122,6 +124,43 @@ covers the row now; a test is given as suite/test of make test.
      - Answers count only in a cycle with tx_valid high, the last open cycle is L - 1,
        and a link must answer in the cycle it sees the offer.
      - make model (offer model with a late link), regenerator/late_answer
+   * - 16. One message of a returning port's first samples arrives 3 µs late. In
+       warm-up the median moves a quarter of the way toward it, the port is committed
+       from HOLDOVER with PBO16 = m_B, and the time stays about 178 ns off in TRACK.
+     - data corruption
+     - Build-outs and the first-selection step take the tracker's offset mean, which
+       counts only samples within the gate threshold, in warm-up too.
+     - outlier_gate/warmup_delayed, top/return_delayed (3 µs at the second to sixth
+       sample, and 300 ns)
+   * - 17. The failover build-out PBO + wrap(m_B - m_A) uses two running medians that
+       wander about 1.4 ns rms each with ±8 ns of jitter, so about one failover in 30
+       moves the output by more than 4 ns.
+     - missed requirement
+     - The build-out takes the difference of the two offset means, which average up to
+       32 samples.
+     - servo_select/failover_many (2,000 failovers), top/failover_repeat, make test
+       (check_failover.py, 2,000 failovers in the model's closed loop)
+   * - 18. A gain switch moves (Kp_old - Kp_new)·u_last into the integrator, so the
+       proportional term of the sample that completes the lock stays in the frequency.
+       With u = 8 ns the time error runs to -13.9 ns after the switch.
+     - missed requirement
+     - A switch keeps I and forms F with the new proportional term of the last sample,
+       which acts until the next update.
+     - loop_filter/switch_hold, top/switch_late
+   * - 19. Our time and the master's lie on opposite sides of the 2^48 s wrap. The
+       seconds check forms k without reducing the difference, and every second
+       full-seconds message applies a zero seconds step, with a new epoch that drops
+       the queued messages.
+     - data corruption
+     - S_c - S_e is reduced modulo 2^48 into [-2^47, 2^47 - 1] before k is formed.
+     - servo/seconds_wrap, top/seconds_wrap
+   * - 20. The counter checker fires at the specified seconds wrap, and the phase
+       detector checker zero-extends e_pbo, so it flags a correctly saturated u for a
+       master 2.15 s to 4.3 s ahead.
+     - minor
+     - a_monotonic allows the wrap from 2^48 - 1 s to 0, and the fit test of
+       a_u_saturation and c_u_saturated sign-extends.
+     - time_counter/seconds_wrap, top/time_wrap, servo/u_saturation, top/far_master
 
 Egress scheduler
 ----------------
