@@ -482,6 +482,15 @@ module tb_servo #(
     return floor_div(diff + 8, 16);
   endfunction
 
+  // Software step request, one cycle wide
+  task automatic request_step(input step_t step);
+    @(posedge clk);
+    csr.sw_cmd.step_req <= 1'b1;
+    csr.sw_cmd.step <= step;
+    @(posedge clk);
+    csr.sw_cmd.step_req <= 1'b0;
+  endtask
+
   task automatic propose(input int port);
     @(posedge clk);
     sel.prop_valid <= 1'b1;
@@ -811,11 +820,7 @@ module tb_servo #(
         s.sec = (n == 0) ? -48'sd37 : 48'sd37;
         s.ns = (n == 0) ? 30'd250_000_000 : 30'd0;
         total = longint'(s.sec) * SEC_RAW + longint'(s.ns) * NS_RAW;
-        @(posedge clk);
-        csr.sw_cmd.step_req <= 1'b1;
-        csr.sw_cmd.step <= s;
-        @(posedge clk);
-        csr.sw_cmd.step_req <= 1'b0;
+        request_step(s);
         @(posedge clk);
         check(csr.sw_step_busy, "step busy after the request");
         repeat (200) @(posedge clk);
@@ -1135,11 +1140,7 @@ module tb_servo #(
       // A software step waits on step_ready; the queue stays closed
       s = '{sec: 48'sd3, ns: 30'd1_000, frac: '0};
       hold_step = 1'b1;
-      @(posedge clk);
-      csr.sw_cmd.step_req <= 1'b1;
-      csr.sw_cmd.step <= s;
-      @(posedge clk);
-      csr.sw_cmd.step_req <= 1'b0;
+      request_step(s);
       queue.valid <= 1'b1;
       queue.data.port <= 3'd0;
       queue.data.msg.payload <= '0;
@@ -1293,11 +1294,7 @@ module tb_servo #(
 
       s = '{sec: -48'sd38, ns: 30'd750_000_000, frac: '0};
       total = longint'(s.sec) * SEC_RAW + longint'(s.ns) * NS_RAW;
-      @(posedge clk);
-      csr.sw_cmd.step_req <= 1'b1;
-      csr.sw_cmd.step <= s;
-      @(posedge clk);
-      csr.sw_cmd.step_req <= 1'b0;
+      request_step(s);
       repeat (200) @(posedge clk);
       check(steps_taken == 1 && last_step == s && !csr.sw_step_busy, "software step taken");
       pbo_add(-total);
