@@ -1,31 +1,30 @@
-# M01 widens the P issue of an update from steps 4 to 6 to every step from 4 to the
-# select step. The extra products carry the P tag. Digit 3 products land in prod_hi_q
-# after P was taken at step 9, and the leftovers of steps 11 and 12 land before the next
-# operation's own digit 0. The extra digit 2 product rewrites pa_mag_q in the idle cycle
-# after select. Nothing reads pa_mag_q while idle, and every request reloads it from
-# p_last_q.
+# M01 widens the P issue from steps 4 to 6 to every step from 4 on (&& made ||), so an
+# update also issues P digits at steps 7 to 12 and a switch at steps 3 and 7 to 12. The
+# extra products carry the P tag. They reach the product registers only after the P of
+# steps 4 to 6 has been shifted at step 9, or before the next operation's own digit 0, and
+# the one extra digit 2 rewrites pa_mag_q in the idle cycle after select. Every update and
+# switch writes pa_mag_q again at step 9 and reads it only at steps 10 and 11, and a load
+# never reads it.
 #
-# The operand registers of the multiplier differ from step 8 to 13, so neither PDR nor
-# the SMT solvers can equate the two 16 x 16 multipliers inside one proof. We rewrite
+# The operand registers of the multiplier differ after each extra issue, so neither PDR
+# nor the SMT solvers can equate the two 16 x 16 multipliers inside one proof. We rewrite
 # both designs in the same way instead, with the unit kept whole inside eq_core:
 #
 # * product_q reads cut_product_q, the product of the operands masked with live_q, when
 #   its operands were issued in a step where the original issues, and the unit's own
 #   product otherwise
-# * pa_mag_q reads pa_masked, which is pa_mag_q while busy and 0 while idle, while busy,
-#   and itself otherwise
+# * pa_mag_q reads pa_masked, which is pa_mag_q from step 10 of a busy operation on and 0
+#   otherwise
 #
-# Each rewrite picks between two copies of the same value, whatever live_q and busy
-# hold, so each design keeps its own behaviour. live_q copies the original issue rule
-# from the matched sequencer. mask_a, mask_b and pa_masked are equal in both designs in
-# every cycle, so they stay matched, and they cut the proof into three partitions:
-# cut_product_q, which both designs form from the same cut points, the sequencer with
-# the multiplier pipeline, and the rest of the unit. The comparisons that read pa_mag_q
-# while idle (the switch sums and the P terms of the test sums) are left unmatched.
-#
-# This job passes in about 90 s of wall time. M01.rewrite.eqy checks the rewrite
-# against each design, with UNCUT defined in gold so that both registers are read
-# directly. That check has not decided for the product, so M01 is not in proved.txt.
+# The product rewrite picks between two copies of the same value, whatever live_q holds,
+# and the unit reads pa_mag_q only at steps 10 and 11, so each design keeps its own
+# behaviour. live_q copies the original issue rule from the matched sequencer. mask_a,
+# mask_b and pa_masked are equal in both designs in every cycle, so they stay matched, and
+# they cut the proof into three partitions: cut_product_q, which both designs form from
+# the same cut points, the sequencer with the multiplier pipeline, and the rest of the
+# unit. This job passes in about 30 s. M01.rewrite.eqy checks the rewrite against each
+# design, with UNCUT defined in gold so that both registers are read directly. That check
+# has not decided for the product, so M01 is not in proved.txt.
 [script]
 expose -cut w:u_dut.product_q w:u_dut.pa_mag_q
 expose w:u_dut.busy_q w:u_dut.step_q w:u_dut.op_q w:u_dut.mul_a_q w:u_dut.mul_b_q
@@ -82,9 +81,8 @@ module eq_loop_filter (
   );
 
   // Issue rule of the original unit, update 0, switch 2
-  wire issue_live = busy ? ((op == 2'd0 && step >= 4'd1 && step <= 4'd6) ||
-                            (op == 2'd2 && step <= 4'd5)) :
-                           (req_valid && req_op == 2'd2);
+  wire issue_live = busy && ((op == 2'd0 && step >= 4'd1 && step <= 4'd6) ||
+                             (op == 2'd2 && step >= 4'd4 && step <= 4'd6));
 
   reg live_q;
   reg used_q;
@@ -98,14 +96,15 @@ module eq_loop_filter (
     cut_product_q <= mask_a * mask_b;
   end
 
-  wire [40:0] pa_masked = busy ? pa_raw : 41'd0;
+  // P as written at step 9
+  wire [40:0] pa_masked = (busy && step >= 4'd10) ? pa_raw : 41'd0;
 
 `ifdef UNCUT
   assign product_used = product_raw;
   assign pa_read = pa_raw;
 `else
   assign product_used = used_q ? cut_product_q : product_raw;
-  assign pa_read = busy ? pa_masked : pa_raw;
+  assign pa_read = pa_masked;
 `endif
 endmodule
 EOT
@@ -161,21 +160,14 @@ gold-nomatch core.u_dut.i_top
 gold-nomatch core.u_dut.i_rest
 gold-nomatch core.u_dut.i_nonzero
 
-# P and its idle readers
+# P before it is masked
 gold-nomatch core.u_dut.pa_mag_q
-gold-nomatch core.u_dut.pa_mag_q.i
 gold-nomatch pa_raw
-gold-nomatch pa_read
-gold-nomatch core.u_dut.switch_lo_sum
-gold-nomatch core.u_dut.switch_hi_sum
-gold-nomatch core.u_dut.switch_top
-gold-nomatch core.u_dut.add_lo_value
-gold-nomatch core.u_dut.add_hi_value
 
 [collect *]
 # sequencer with the multiplier pipeline, then the rest but cut_product_q
-group /(busy|step|op|issue_live|live_q|used_q|mask_a|mask_b|pa_masked|core\.u_dut\.(busy_q|step_q|op_q|select|last_step|mag_q|b_mag_q|b_nonzero_q))/
-group /(?!(cut_product_q|busy|step|op|issue_live|live_q|used_q|mask_a|mask_b|pa_masked|core\.u_dut\.(busy_q|step_q|op_q|select|last_step|mag_q|b_mag_q|b_nonzero_q))$).*/
+group /(busy|step|op|issue_live|live_q|used_q|mask_a|mask_b|pa_masked|pa_read|core\.u_dut\.(busy_q|step_q|op_q|select|last_step|mag_q|b_mag_q|b_nonzero_q|pa_mag_q\.i))/
+group /(?!(cut_product_q|busy|step|op|issue_live|live_q|used_q|mask_a|mask_b|pa_masked|pa_read|core\.u_dut\.(busy_q|step_q|op_q|select|last_step|mag_q|b_mag_q|b_nonzero_q|pa_mag_q\.i))$).*/
 
 [strategy pdr]
 use sby

@@ -5,12 +5,13 @@
 # partition that reads the product at its cut point.
 #
 # The product partition has not decided. PDR times out after 120 s, and k-induction with
-# yices, bitwuzla or boolector still waits on the solver after 4 minutes in its first
-# step, which must show that the product of the operands masked with live_q equals the
-# unmasked product whenever live_q is set. A scratch copy that reads cut_product_q one
-# cycle late fails in the base case at depth 4 in about 1 s. On the original, PDR proves
-# the rest of the unit, with the P rewrite, in about 60 s. After the smtbmc time-out sby
-# reports TIMEOUT but does not return, so the job ends at the runner's --proof-timeout.
+# yices does not finish before the runner's time-out of 600 s, so the remaining
+# partitions are not reached. The partition must show that the product of the operands
+# masked with live_q equals the unmasked product whenever live_q is set.
+# ABC's iprove proves this lemma on its own, as a combinational miter, in about 4 s, but
+# a PDR job with the masked product register alone, its operands shared cut points, did
+# not decide in 6 minutes. After the smtbmc time-out sby reports TIMEOUT but does not
+# return, so the job ends at the runner's --proof-timeout.
 [gold]
 verilog_defaults -add -D UNCUT
 
