@@ -28,17 +28,22 @@ For an update with input u (raw, ns·2^16) and gain set g (the request's req_tra
 * F_unc = F_nom + (I' >>> 32) + P. If F_unc > hi then F = hi, and I' = I when dI > 0.
   If F_unc < lo then F = lo, and I' = I when dI < 0. Otherwise F = F_unc.
 * I = I', u is kept as the last input and g becomes the current gain set.
+* The smoothed input moves a sixteenth of the way toward u:
+  ū = ū + ((u - ū) >>> 4), on the signed 48-bit raw values.
 
 LOOP_LOAD with a value v sets I = v limited to [-clamp·2^32, clamp·2^32], sets the last
-input to 0 and gives F = F_nom + (I >>> 32). It leaves the gain set as it is.
+input and ū to 0 and gives F = F_nom + (I >>> 32). It leaves the gain set as it is.
 
-LOOP_SWITCH to gain set g' (req_track) makes g' the current set and forms
-F = F_nom + (I >>> 32) + P_g'(u_last) with the same clamp. I is left as it is, so the
-switch changes F only by the difference of the two proportional terms of the last
-sample, and only until the next update re-forms P. At 65,536 updates per second,
-with the acquisition and tracking gains of Choosing the gains and u_last = 8 ns, the
-difference acts for one update and moves the time by under 1 ns. After reset
-I = 0, the last input is 0 and the gain set is ACQUIRE.
+LOOP_SWITCH to gain set g' (req_track) from the current set g moves the proportional
+step of the smoothed input into the integrator: I = I + (P_g(ū) - P_g'(ū))·2^32,
+saturated to the signed 64-bit range, where P_g(u) is the P above. F is then formed from
+the new I and P_g'(ū) with the same clamp, but I is never held back by the anti-windup
+rule, and g' becomes the current set. So the proportional correction that the loop has
+been applying stays in the frequency, while most of the noise of the last sample does
+not. A sample 8 ns late moves ū by 0.5 ns, so the integrator takes the proportional step
+of 0.5 ns, and the difference P_g(u_last) - P_g(ū) stays in the frequency only until the
+next update. After reset I = 0, the
+last input and ū are 0 and the gain set is ACQUIRE.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +76,7 @@ presented while the filter is busy is lost, and the checker flags it.
    * - LOOP_UPDATE
      - 13
    * - LOOP_SWITCH
-     - 11
+     - 14
    * - LOOP_LOAD
      - 5
 
@@ -84,9 +89,9 @@ and saturated while the next one is still in the multiplier. I + dI is formed wh
 Kp product is shifted, and the word and both clamp tests come from three sums preset to
 F_nom, -clamp - 1 and clamp, to which (I' >>> 32) and then P are added.
 
-A switch has no Ki product. It issues the new Kp with the digits of |u_last|, kept from
-the last update, from the second cycle after the request, and then runs as an update
-does, with I in place of I'.
+A switch issues the three digits of |ū|, kept from the last update, first with Kp of
+the current set and then with Kp of the new one, and forms (I >>> 32) + P_g(ū) - P_g'(ū)
+and then the word from the new I and P_g'(ū).
 
 Choosing the gains
 ~~~~~~~~~~~~~~~~~~
