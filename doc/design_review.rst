@@ -144,8 +144,9 @@ covers the row now; a test is given as suite/test of make test.
        proportional term of the sample that completes the lock stays in the frequency.
        With u = 8 ns the time error runs to -13.9 ns after the switch.
      - missed requirement
-     - A switch keeps I and forms F with the new proportional term of the last sample,
-       which acts until the next update.
+     - A switch moves the proportional step of a smoothed input, which takes a
+       sixteenth of each sample, into I, so the correction that the loop was applying
+       stays and the noise of one sample mostly does not.
      - loop_filter/switch_hold, top/switch_late
    * - 19. Our time and the master's lie on opposite sides of the 2^48 s wrap. The
        seconds check forms k without reducing the difference, and every second

@@ -190,17 +190,17 @@ after the update's response, in parallel with the word transfer.
      - 1
      - 36
    * - LOOP_SWITCH
-     - 11
-     - 47
+     - 14
+     - 50
    * - switch word to the counter
      - 1
-     - 48
+     - 51
    * - return to the boundary
      - 1
-     - 49
+     - 52
 
 The total is 25 cycles plus the loop filter's update and switch latencies (see Loop
-filter, Latency): 25 + 13 + 11 = 49 cycles, 15 below the budget. The other messages take
+filter, Latency): 25 + 13 + 14 = 52 cycles, 12 below the budget. The other messages take
 less:
 
 .. list-table::
@@ -217,11 +217,11 @@ less:
    * - accepted source sample, no lock change
      - 37
    * - real step in TRACK (with the switch to the acquisition gains)
-     - 38
+     - 41
 
 The servo checker asserts the budget on every message (a_message_budget in
 dnd_servo_chk). It is bound in the servo's unit testbench (dv/unit/servo, run by make
-test), whose loop filter answers with the latencies above, so the 49-cycle message is
+test), whose loop filter answers with the latencies above, so the 52-cycle message is
 exercised by every lock change. A boundary step adds
 17 cycles of normalization, the step handshake, the bus latency and 15 cycles of GATE_ADJUST. A
 build-out takes 21 cycles, the first of which checks that the selector took the commit.

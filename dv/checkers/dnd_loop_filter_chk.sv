@@ -3,19 +3,18 @@ module dnd_loop_filter_chk
   import dnd_pkg::*;
 #(
     parameter int UPDATE_LATENCY = 13,
-    parameter int SWITCH_LATENCY = 11,
+    parameter int SWITCH_LATENCY = 14,
     parameter int LOAD_LATENCY   = 5
 ) (
-    input logic                   clk,
-    input logic                   rst,
-    input logic                   busy,
-    input logic                   req_valid,
-    input loop_op_e               req_op,
-    input logic                   resp_valid,
-    input logic     [ FREQ_W-1:0] resp_freq,
-    input logic     [INTEG_W-1:0] resp_integ,
-    input logic                   resp_clamp_hi,
-    input logic                   resp_clamp_lo
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  busy,
+    input logic                  req_valid,
+    input loop_op_e              req_op,
+    input logic                  resp_valid,
+    input logic     [FREQ_W-1:0] resp_freq,
+    input logic                  resp_clamp_hi,
+    input logic                  resp_clamp_lo
 );
 
   localparam logic [FREQ_W-1:0] FREQ_MAX = FREQ_NOM + FREQ_W'(CLAMP_MAX);
@@ -46,17 +45,6 @@ module dnd_loop_filter_chk
 
   a_response_requested :
   assert property (@(posedge clk) disable iff (rst) resp_valid |-> $past(busy));
-
-  // A switch leaves I as it was on the request cycle
-  logic [INTEG_W-1:0] integ_at_switch;
-
-  always_ff @(posedge clk) begin
-    if (req_valid && req_op == LOOP_SWITCH) integ_at_switch <= resp_integ;
-  end
-
-  a_switch_keeps_integ :
-  assert property (@(posedge clk) disable iff (rst)
-    req_valid && req_op == LOOP_SWITCH |-> ##SWITCH_LATENCY resp_integ == integ_at_switch);
 
   // Word inside the pull-in range
   a_word_range :

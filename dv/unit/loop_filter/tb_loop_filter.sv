@@ -11,7 +11,7 @@ module tb_loop_filter;
   // Request to response, in cycles
   localparam int UpdateLatency = 13;
   localparam int LoadLatency = 5;
-  localparam int SwitchLatency = 11;
+  localparam int SwitchLatency = 14;
 
   localparam longint PropLimit = 64'sd1 << 40;
   localparam longint IntegMax = 64'sh7FFF_FFFF_FFFF_FFFF;
@@ -68,6 +68,7 @@ module tb_loop_filter;
   longint ref_clamp;
   longint ref_integ;
   longint ref_u_last;
+  longint ref_smooth;
   int ref_track;
   longint ref_freq;
   bit ref_hi;
@@ -76,6 +77,7 @@ module tb_loop_filter;
   function automatic void ref_reset();
     ref_integ  = 0;
     ref_u_last = 0;
+    ref_smooth = 0;
     ref_track  = 0;
   endfunction
 
@@ -105,6 +107,15 @@ module tb_loop_filter;
     return longint'(sum);
   endfunction
 
+  // I + (P_old - P_new)·2^32, saturated to the signed 64-bit range
+  function automatic longint shift_prop_into_integ(longint integ, longint p_old, longint p_new);
+    logic signed [127:0] sum;
+    sum = 128'(integ) + (128'(p_old - p_new) <<< 32);
+    if (sum > 128'(IntegMax)) return IntegMax;
+    if (sum < 128'(IntegMin)) return IntegMin;
+    return longint'(sum);
+  endfunction
+
   function automatic void ref_limit(longint unclamped);
     ref_hi   = unclamped > FreqNom + ref_clamp;
     ref_lo   = unclamped < FreqNom - ref_clamp;
@@ -124,19 +135,23 @@ module tb_loop_filter;
         ref_limit(FreqNom + (integ_next >>> 32) + p);
         if (!((ref_hi && delta > 0) || (ref_lo && delta < 0))) ref_integ = integ_next;
         ref_u_last = u;
+        ref_smooth = ref_smooth + ((u - ref_smooth) >>> 4);
         ref_track  = track;
       end
       LOOP_LOAD: begin
         limit = ref_clamp << 32;
         ref_integ = load > limit ? limit : load < -limit ? -limit : load;
         ref_u_last = 0;
+        ref_smooth = 0;
         ref_freq = FreqNom + (ref_integ >>> 32);
         ref_hi = load > limit;
         ref_lo = load < -limit;
       end
       default: begin
+        p = prop_term(ref_smooth, ref_kp[track]);
+        ref_integ = shift_prop_into_integ(ref_integ, prop_term(ref_smooth, ref_kp[ref_track]), p);
+        ref_limit(FreqNom + (ref_integ >>> 32) + p);
         ref_track = track;
-        ref_limit(FreqNom + (ref_integ >>> 32) + prop_term(ref_u_last, ref_kp[track]));
       end
     endcase
   endfunction
@@ -211,19 +226,32 @@ module tb_loop_filter;
     compare("reference clamp_lo", longint'(ref_lo), longint'(loop_if.resp_clamp_lo));
   endtask
 
-  // Switches that change the set, by new set, sign of u_last and F on the clamp
-  int hold_seen[2][2][2];
+  // Switches that change the set, by new set, sign of ū and F on the clamp
+  int hold_seen [2][2][2];
+  int late_seen;
 
-  // A switch must answer with the I of the response before it
+  // A switch moves I by P_old - P_new of ū. We work the move out here as well, and count the
+  // switches where that of u_last would have differed.
   task automatic hold_switch(int track);
     longint integ_before;
+    longint p_old;
+    longint p_new;
+    longint moved;
     int from;
     integ_before = longint'(loop_if.resp_integ);
     from = ref_track;
+    p_old = prop_term(ref_smooth, ref_kp[from]);
+    p_new = prop_term(ref_smooth, ref_kp[track]);
+    moved = shift_prop_into_integ(integ_before, p_old, p_new);
     request(LOOP_SWITCH, track, 0, 0);
-    compare("integ kept by switch", integ_before, longint'(loop_if.resp_integ));
-    if (from != track && ref_u_last != 0) begin
-      hold_seen[track][ref_u_last<0][ref_hi||ref_lo]++;
+    compare("integ moved by the step of the smoothed input", moved, longint'(loop_if.resp_integ));
+    if (from != track && ref_smooth != 0) begin
+      hold_seen[track][ref_smooth<0][ref_hi||ref_lo]++;
+    end
+    if (moved != shift_prop_into_integ(
+            integ_before, prop_term(ref_u_last, ref_kp[from]), prop_term(ref_u_last, ref_kp[track])
+        )) begin
+      late_seen++;
     end
   endtask
 
@@ -243,21 +271,24 @@ module tb_loop_filter;
     kp_trk = to_gain(16'h3000, 20);
     ki_trk = to_gain(16'h8000, 34);
     hold_seen = '{default: 0};
+    late_seen = 0;
     apply_reset();
     configure(kp_acq, ki_acq, kp_trk, ki_trk, ClampMax);
     hold_switch(1);
     hold_switch(0);
 
-    // At 300 ns, P is 14,745,600 with the ACQUIRE Kp and 230,400 with the TRACK Kp. The
-    // three levels of I keep F off the clamp, on it with either P, and on it with the
-    // ACQUIRE P alone.
+    // Four updates at 300 ns bring ū to 68 ns, and a fifth one 8 ns late moves it by 15 ns
+    // to 83 ns. P of 83 ns is about 4.1·10^6 with the ACQUIRE Kp and 64,000 with the TRACK
+    // Kp. F keeps its value over a switch, so the three levels of I keep F off the clamp, on
+    // it with either set, and on it only after updates with the ACQUIRE set.
     level = '{1000, ClampMax - 1000, ClampMax - 1_000_000};
     for (int negative = 0; negative < 2; negative++) begin
       sign = negative ? -1 : 1;
       foreach (level[i]) begin
         for (int start = 0; start < 2; start++) begin
           request(LOOP_LOAD, 0, 0, sign * ((level[i] << 32) | fraction));
-          request(LOOP_UPDATE, start, sign * 300 * Ns, 0);
+          repeat (4) request(LOOP_UPDATE, start, sign * 300 * Ns, 0);
+          request(LOOP_UPDATE, start, sign * 308 * Ns, 0);
           hold_switch(1 - start);
           hold_switch(1 - start);
           hold_switch(start);
@@ -268,29 +299,33 @@ module tb_loop_filter;
       end
     end
 
-    // Kp of the new set rewritten just before the switch
+    // Kp of both sets rewritten just before a switch
+    request(LOOP_UPDATE, 0, 90 * Ns, 0);
     kp_trk = to_gain(16'h5000, 19);
     configure(kp_acq, ki_acq, kp_trk, ki_trk, ClampMax);
     hold_switch(1);
+    kp_acq = to_gain(16'h9000, 17);
+    configure(kp_acq, ki_acq, kp_trk, ki_trk, ClampMax);
     hold_switch(0);
 
-    // P saturated at 2^40 with one set and 0 with the other
+    // P saturated at 2^40 with one set and 0 with the other, so I saturates
     configure(to_gain(16'hFFFF, 0), ki_acq, to_gain(0, 0), ki_trk, ClampMax);
     request(LOOP_LOAD, 0, 0, (64'sd5 << 32) | fraction);
     request(LOOP_UPDATE, 0, -(64'sd1 << 30), 0);
     hold_switch(1);
     hold_switch(0);
-    request(LOOP_UPDATE, 0, 64'sd1 << 30, 0);
+    request(LOOP_UPDATE, 0, 64'sd1 << 34, 0);
     hold_switch(1);
     hold_switch(0);
 
     foreach (hold_seen[track, negative, clamped]) begin
       if (hold_seen[track][negative][clamped] == 0) begin
-        $display("switch_hold: no switch to set %0d with u_last %s and F %s the clamp", track,
-                 negative ? "< 0" : "> 0", clamped ? "on" : "off");
+        $display("switch_hold: no switch to set %0d with smoothed input %s and F %s the clamp",
+                 track, negative ? "< 0" : "> 0", clamped ? "on" : "off");
         compare("switch_hold case seen", 1, 0);
       end
     end
+    if (late_seen == 0) compare("switch_hold switch where u_last and ū differ", 1, 0);
   endtask
 
   initial begin
