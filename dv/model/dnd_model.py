@@ -366,7 +366,7 @@ def integ_term(u, ki):
 
 
 # request to response, in cycles
-LOOP_LATENCY = {LOOP_UPDATE: 13, LOOP_SWITCH: 11, LOOP_LOAD: 5}
+LOOP_LATENCY = {LOOP_UPDATE: 13, LOOP_SWITCH: 14, LOOP_LOAD: 5}
 
 
 class LoopFilter:
@@ -378,7 +378,7 @@ class LoopFilter:
 
     def reset(self):
         self.integ = 0
-        self.u_last = 0
+        self.u_smooth = 0
         self.track = False
         self.freq = FREQ_NOM
         self.clamp_hi = False
@@ -409,7 +409,7 @@ class LoopFilter:
         if (self.clamp_hi and d_i > 0) or (self.clamp_lo and d_i < 0):
             integ_next = self.integ
         self.integ = integ_next
-        self.u_last = u
+        self.u_smooth += (u - self.u_smooth) >> 4
         self.track = bool(track)
         return self._result()
 
@@ -417,16 +417,23 @@ class LoopFilter:
         limit = self.clamp() << 32
         # A load cut at the clamp reports it, so that holdover stops extrapolating past it
         self.integ = saturate(value, -limit, limit)
-        self.u_last = 0
+        self.u_smooth = 0
         self.freq = FREQ_NOM + (self.integ >> 32)
         self.clamp_hi = value > limit
         self.clamp_lo = value < -limit
         return self._result()
 
     def switch(self, track):
-        kp, _ = self.cfg.gains(track)
+        kp_old, _ = self.cfg.gains(self.track)
+        kp_new, _ = self.cfg.gains(track)
+        p_new = prop_term(self.u_smooth, kp_new)
+
+        # proportional step into I, kept even at the clamp
+        moved = (prop_term(self.u_smooth, kp_old) - p_new) << 32
+        self.integ = saturate(self.integ + moved, INTEG_MIN, INTEG_MAX)
         self.track = bool(track)
-        f_unc = FREQ_NOM + (self.integ >> 32) + prop_term(self.u_last, kp)
+
+        f_unc = FREQ_NOM + (self.integ >> 32) + p_new
         self.freq, self.clamp_hi, self.clamp_lo = self._limit(f_unc)
         return self._result()
 

@@ -466,6 +466,52 @@ def loop_directed(w):
     w.config(kp_trk=(0x4000, 18))
     w.switch(1)
 
+    # the smoothed input behind the switch
+    w.section("switch_smooth")
+    w.config(kp_acq=(0xC000, 16), ki_acq=(0x8000, 30), kp_trk=(0x3000, 20),
+             ki_trk=(0x8000, 34), clamp=m.CLAMP_MAX)
+    for _ in range(40):
+        w.update(20 * NS)
+    w.update(28 * NS)  # late last sample
+    w.switch(1)
+    for _ in range(8):
+        w.update(-3 * NS, track=1)
+    w.switch(0)
+    for u in (-1, -15, -16, -17, 1, 15, 16, 17):
+        w.reset()
+        w.update(u)
+        w.update(u)
+        w.switch(1)
+    w.reset()
+    for u in (m.U_MIN, m.U_MIN, m.U_MAX, m.U_MAX, m.U_MIN):
+        w.update(u)
+    w.switch(1)
+    w.switch(0)
+    w.update(5 * NS)
+    w.load(-(3 << 32))
+    w.switch(1)
+    w.update(-7 * NS, track=1)
+    w.switch(0)
+
+    # the step into I at the clamp and at the 64-bit limits
+    w.config(kp_acq=(1, 0), ki_acq=(0, 0), kp_trk=(4, 0), ki_trk=(0, 0), clamp=100)
+    for sign in (1, -1):
+        w.load(sign * (90 << 32))
+        w.update(sign * 320)
+        w.switch(1)
+        w.switch(0)
+    w.reset()
+    w.config(kp_acq=(0xFFFF, 0), kp_trk=(0, 0), clamp=m.CLAMP_MAX)
+    for _ in range(20):
+        w.update(m.U_MAX)
+    w.switch(1)
+    w.switch(0)
+    w.switch(1)
+    for _ in range(40):
+        w.update(m.U_MIN, track=1)
+    w.switch(0)
+    w.switch(1)
+
     w.section("shifts")
     for shift in (0, 1, 31, 32, 33, 47, 48, 62, 63):
         w.config(kp_acq=(0xFFFF, shift), ki_acq=(0xFFFF, shift), kp_trk=(1, shift),

@@ -212,27 +212,82 @@ def test_loop_load_limits_and_switch():
     assert loop.load(1 << 50).integ == 100 << 32
     assert loop.load(-(1 << 50)).freq == m.FREQ_NOM - 100
     loop.load(0)
-    res = loop.update(40, track=False)
-    assert res.freq == m.FREQ_NOM + 40
-    # I stays, and P of the last input is formed with the new Kp
+    res = loop.update(640, track=False)
+    assert res == m.LoopResult(m.FREQ_NOM + 100, 0, True, False)
+
+    # u_s = 40, so I takes 40 - 10 and F keeps 30 + 10
     res = loop.switch(True)
-    assert res == m.LoopResult(m.FREQ_NOM + 10, 0, False, False)
+    assert res == m.LoopResult(m.FREQ_NOM + 40, 30 << 32, False, False)
     res = loop.switch(False)
     assert res == m.LoopResult(m.FREQ_NOM + 40, 0, False, False)
 
-
-def test_loop_switch_keeps_integrator_at_clamp():
-    cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(1, 0), kp_trk=m.Gain(4, 0),
-                       ki_trk=m.Gain(0, 0), clamp=100)
-    loop = m.LoopFilter(cfg)
-    loop.load(-(30 << 32))
-    res = loop.update(50, track=False)
-    assert res == m.LoopResult(m.FREQ_NOM + 70, 20 << 32, False, False)
-    # F_unc = F_nom + 20 + 200 is clamped, and I is never held back or moved
+    # a load clears u_s, so a switch after it leaves I alone
+    loop.load(7 << 32)
     res = loop.switch(True)
-    assert res == m.LoopResult(m.FREQ_NOM + 100, 20 << 32, True, False)
+    assert res == m.LoopResult(m.FREQ_NOM + 7, 7 << 32, False, False)
+
+
+def test_loop_switch_uses_smoothed_input():
+    cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(0, 0), kp_trk=m.Gain(1, 2),
+                       ki_trk=m.Gain(0, 0), clamp=m.CLAMP_MAX)
+    loop = m.LoopFilter(cfg)
+    loop.update(160, track=False)
+    assert loop.u_smooth == 10
+
+    # A late last sample moves u_s by a sixteenth only. The rule without a transfer
+    # would give (F_nom + 120, 0) and a transfer of P(u_last) (F_nom + 480, 360 << 32).
+    loop.update(480, track=False)
+    assert loop.u_smooth == 39
+    res = loop.switch(True)
+    assert res == m.LoopResult(m.FREQ_NOM + 39, 30 << 32, False, False)
+
+    # the step rounds toward -inf, P toward zero
+    loop = m.LoopFilter(cfg)
+    loop.update(-1, track=False)
+    assert loop.u_smooth == -1
+    loop.update(-145, track=False)
+    assert loop.u_smooth == -10
+    res = loop.switch(True)
+    assert res == m.LoopResult(m.FREQ_NOM - 10, -(8 << 32), False, False)
+    res = loop.switch(True)
+    assert res == m.LoopResult(m.FREQ_NOM - 10, -(8 << 32), False, False)
+
+    # reset clears u_s
+    loop.reset()
+    assert loop.switch(True) == m.LoopResult(m.FREQ_NOM, 0, False, False)
+
+
+def test_loop_switch_moves_integrator_at_clamp():
+    cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(0, 0), kp_trk=m.Gain(4, 0),
+                       ki_trk=m.Gain(0, 0), clamp=100)
+    for sign, hi, lo in ((1, True, False), (-1, False, True)):
+        loop = m.LoopFilter(cfg)
+        loop.load(sign * (90 << 32))
+        res = loop.update(sign * 320, track=False)
+        assert res == m.LoopResult(m.FREQ_NOM + sign * 100, sign * (90 << 32), hi, lo)
+        assert loop.u_smooth == sign * 20
+
+        # u_s = 20 gives P of 20 and 80, and the switch back moves I toward the clamp
+        # that F already sits at, which anti-windup would have refused
+        res = loop.switch(True)
+        assert res == m.LoopResult(m.FREQ_NOM + sign * 100, sign * (30 << 32), hi, lo)
+        res = loop.switch(False)
+        assert res == m.LoopResult(m.FREQ_NOM + sign * 100, sign * (90 << 32), hi, lo)
+
+
+def test_loop_switch_saturates_integrator():
+    cfg = m.LoopConfig(kp_acq=m.Gain(0xFFFF, 0), ki_acq=m.Gain(0, 0), kp_trk=m.Gain(0, 0),
+                       ki_trk=m.Gain(0, 0), clamp=m.CLAMP_MAX)
+    loop = m.LoopFilter(cfg)
+    for _ in range(20):
+        loop.update(m.U_MAX, track=False)
+    assert loop.u_smooth > 1 << 46
+
+    # P_acq(u_s) sits at the P limit, so the step of 2^72 saturates I both ways
+    res = loop.switch(True)
+    assert res == m.LoopResult(m.FREQ_NOM + m.CLAMP_MAX, m.INTEG_MAX, True, False)
     res = loop.switch(False)
-    assert res == m.LoopResult(m.FREQ_NOM + 70, 20 << 32, False, False)
+    assert res == m.LoopResult(m.FREQ_NOM + m.CLAMP_MAX, m.INTEG_MIN, True, False)
 
 
 def test_loop_clamp_limited_to_pull_in_range():
@@ -408,7 +463,7 @@ def test_seconds_check_reads_offset_mean():
 
 
 LATENCY = {"GRSP": {m.GATE_SAMPLE: 11, m.GATE_RESTART: 1, m.GATE_ADJUST: 14},
-           "LRSP": {m.LOOP_UPDATE: 13, m.LOOP_SWITCH: 11, m.LOOP_LOAD: 5}}
+           "LRSP": {m.LOOP_UPDATE: 13, m.LOOP_SWITCH: 14, m.LOOP_LOAD: 5}}
 
 
 class TraceWriter:
@@ -593,19 +648,21 @@ def test_check_trace_switch_after_kp_write():
     index = next(i for i, line in enumerate(lines) if " LREQ 2 " in line)
     assert " CFG KP_TRK " in lines[index - 1]
     rsp = next(line for line in lines[index:] if " LRSP " in line)
-    assert int(rsp.split()[0]) - int(lines[index].split()[0]) == 11
+    assert int(rsp.split()[0]) - int(lines[index].split()[0]) == 14
     code, text = run_checker(lines)
     assert code == 0, text
-    code, text = run_checker(shift_clock(lines, rsp, 3))
-    assert code != 0, "a switch after a Kp write answered in 14 cycles passed"
-    # the switch forms P with the Kp written just ahead of it
+    code, text = run_checker(shift_clock(lines, rsp, -3))
+    assert code != 0, "a switch answered in 11 cycles passed"
+    # the switch forms both P and the step into I with the Kp written just ahead of it
     plain = synthetic_trace()
     plain_rsp = next(line for line in plain if " LREQ 2 " in line)
     plain_rsp = next(line for line in plain[plain.index(plain_rsp):] if " LRSP " in line)
     assert rsp.split()[2:] != plain_rsp.split()[2:]
-    assert rsp.split()[3] == plain_rsp.split()[3]
-    stale = [line.replace(rsp.split()[2], plain_rsp.split()[2]) if line == rsp
-             or (" FREQ " in line and line.split()[2] == rsp.split()[2]) else line
+    assert rsp.split()[3] != plain_rsp.split()[3]
+    stale_rsp = " ".join(rsp.split()[:2] + plain_rsp.split()[2:])
+    stale = [stale_rsp if line == rsp else
+             line.replace(rsp.split()[2], plain_rsp.split()[2])
+             if " FREQ " in line and line.split()[2] == rsp.split()[2] else line
              for line in lines]
     code, text = run_checker(stale)
     assert code != 0, "a switch formed with the Kp from before the write passed"
