@@ -1,30 +1,32 @@
-# M01 widens the P issue from steps 4 to 6 to every step from 4 on (&& made ||), so an
-# update also issues P digits at steps 7 to 12 and a switch at steps 3 and 7 to 12. The
-# extra products carry the P tag. They reach the product registers only after the P of
-# steps 4 to 6 has been shifted at step 9, or before the next operation's own digit 0, and
-# the one extra digit 2 rewrites pa_mag_q in the idle cycle after select. Every update and
-# switch writes pa_mag_q again at step 9 and reads it only at steps 10 and 11, and a load
-# never reads it.
+# M01 widens the P issue of an update from steps 4 to 6 to every step from 4 on (&& made
+# ||), so an update also issues P digits at steps 7 to 12. A switch issues as before. The
+# extra products carry the P tag, so b_mag_q and the integrator never see them. Step 7
+# (digit 3, operand 0) reaches prod_hi_q as step 9 shifts P. Steps 8 to 10 form P again,
+# and the shift stage writes it to pa_mag_q in the idle cycle after select. Steps 11 and 12
+# land in that idle cycle and the one after, ahead of the next operation's own digit 0 at
+# step 2 of a switch or step 3 of an update. Every update writes pa_mag_q at step 9 and
+# reads it at steps 10 and 11, every switch writes it at steps 5 and 8 and reads it at
+# steps 6, 7, 9 and 10, and a load never reads it.
 #
 # The operand registers of the multiplier differ after each extra issue, so neither PDR
 # nor the SMT solvers can equate the two 16 x 16 multipliers inside one proof. We rewrite
 # both designs in the same way instead, with the unit kept whole inside eq_core:
 #
 # * product_q reads cut_product_q, the product of the operands masked with live_q, when
-#   its operands were issued in a step where the original issues, and the unit's own
-#   product otherwise
-# * pa_mag_q reads pa_masked, which is pa_mag_q from step 10 of a busy operation on and 0
-#   otherwise
+#   its operands were issued where the original issues (the request cycle of a switch and
+#   its steps 1 to 5, steps 1 to 6 of an update), and the unit's own product otherwise
+# * pa_mag_q reads pa_masked, which is pa_mag_q from step 10 of an update and from step 6
+#   of a switch, and 0 otherwise
 #
 # The product rewrite picks between two copies of the same value, whatever live_q holds,
-# and the unit reads pa_mag_q only at steps 10 and 11, so each design keeps its own
-# behaviour. live_q copies the original issue rule from the matched sequencer. mask_a,
-# mask_b and pa_masked are equal in both designs in every cycle, so they stay matched, and
-# they cut the proof into three partitions: cut_product_q, which both designs form from
-# the same cut points, the sequencer with the multiplier pipeline, and the rest of the
-# unit. This job passes in about 30 s. M01.rewrite.eqy checks the rewrite against each
-# design, with UNCUT defined in gold so that both registers are read directly. That check
-# has not decided for the product, so M01 is not in proved.txt.
+# and pa_window covers every step at which the unit reads pa_mag_q, so each design keeps
+# its own behaviour. live_q copies the original issue rule from the matched sequencer and
+# request. mask_a, mask_b and pa_masked are equal in both designs in every cycle, so they
+# stay matched, and they cut the proof into three partitions: cut_product_q, which both
+# designs form from the same cut points, the sequencer with the multiplier pipeline, and
+# the rest of the unit. This job passes in about 35 s. M01.rewrite.eqy checks the rewrite
+# against each design, with UNCUT defined in gold so that both registers are read
+# directly. That check has not been run on this loop filter, so M01 is not in proved.txt.
 [script]
 expose -cut w:u_dut.product_q w:u_dut.pa_mag_q
 expose w:u_dut.busy_q w:u_dut.step_q w:u_dut.op_q w:u_dut.mul_a_q w:u_dut.mul_b_q
@@ -81,8 +83,9 @@ module eq_loop_filter (
   );
 
   // Issue rule of the original unit, update 0, switch 2
-  wire issue_live = busy && ((op == 2'd0 && step >= 4'd1 && step <= 4'd6) ||
-                             (op == 2'd2 && step >= 4'd4 && step <= 4'd6));
+  wire issue_live = (!busy && req_valid && req_op == 2'd2) ||
+                    (busy && op == 2'd0 && step >= 4'd1 && step <= 4'd6) ||
+                    (busy && op == 2'd2 && step <= 4'd5);
 
   reg live_q;
   reg used_q;
@@ -96,8 +99,9 @@ module eq_loop_filter (
     cut_product_q <= mask_a * mask_b;
   end
 
-  // P as written at step 9
-  wire [40:0] pa_masked = (busy && step >= 4'd10) ? pa_raw : 41'd0;
+  // P as read, from step 10 of an update and step 6 of a switch
+  wire pa_window = busy && ((op == 2'd2) ? step >= 4'd6 : step >= 4'd10);
+  wire [40:0] pa_masked = pa_window ? pa_raw : 41'd0;
 
 `ifdef UNCUT
   assign product_used = product_raw;
@@ -166,8 +170,8 @@ gold-nomatch pa_raw
 
 [collect *]
 # sequencer with the multiplier pipeline, then the rest but cut_product_q
-group /(busy|step|op|issue_live|live_q|used_q|mask_a|mask_b|pa_masked|pa_read|core\.u_dut\.(busy_q|step_q|op_q|select|last_step|mag_q|b_mag_q|b_nonzero_q|pa_mag_q\.i))/
-group /(?!(cut_product_q|busy|step|op|issue_live|live_q|used_q|mask_a|mask_b|pa_masked|pa_read|core\.u_dut\.(busy_q|step_q|op_q|select|last_step|mag_q|b_mag_q|b_nonzero_q|pa_mag_q\.i))$).*/
+group /(busy|step|op|issue_live|live_q|used_q|mask_a|mask_b|pa_window|pa_masked|pa_read|core\.u_dut\.(busy_q|step_q|op_q|select|last_step|mag_q|b_mag_q|b_nonzero_q|pa_mag_q\.i))/
+group /(?!(cut_product_q|busy|step|op|issue_live|live_q|used_q|mask_a|mask_b|pa_window|pa_masked|pa_read|core\.u_dut\.(busy_q|step_q|op_q|select|last_step|mag_q|b_mag_q|b_nonzero_q|pa_mag_q\.i))$).*/
 
 [strategy pdr]
 use sby

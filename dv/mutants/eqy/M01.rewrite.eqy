@@ -2,16 +2,18 @@
 # defines UNCUT, so it reads product_q and pa_mag_q directly, and gate is the same design
 # after the rewrite. The unit's own product_q is left unmatched, so the product partition
 # holds the register and the cut copy together, and the rest is collected into one
-# partition that reads the product at its cut point.
+# partition that reads the product at its cut point. That partition must also show that
+# pa_window covers every read of pa_mag_q (steps 10 and 11 of an update, steps 6, 7, 9
+# and 10 of a switch).
 #
-# The product partition has not decided. PDR times out after 120 s, and k-induction with
-# yices does not finish before the runner's time-out of 600 s, so the remaining
-# partitions are not reached. The partition must show that the product of the operands
-# masked with live_q equals the unmasked product whenever live_q is set.
-# ABC's iprove proves this lemma on its own, as a combinational miter, in about 4 s, but
-# a PDR job with the masked product register alone, its operands shared cut points, did
-# not decide in 6 minutes. After the smtbmc time-out sby reports TIMEOUT but does not
-# return, so the job ends at the runner's --proof-timeout.
+# The product partition must show that the product of the operands masked with live_q
+# equals the unmasked product whenever live_q is set. ABC's iprove proves this lemma on
+# its own, as a combinational miter, in about 4 s. This check has not been run on the
+# present loop filter. On the loop filter before the smoothed-input switch, with the same
+# product rewrite, the product partition did not decide: PDR timed out after 120 s, and
+# k-induction with yices did not finish before the runner's time-out of 600 s. After the
+# smtbmc time-out sby reports TIMEOUT but does not return, so the job ends at the
+# runner's --proof-timeout.
 [gold]
 verilog_defaults -add -D UNCUT
 
