@@ -62,8 +62,8 @@ it completes a real step. A new anchor is not live.
 
 GATE_RESTART on port p sets its warm-up count, run and miss flag to zero; the selector's
 entry to QUALIFYING causes one. GATE_ADJUST with Δ applies m = wrap(m - Δ),
-anchor = wrap(anchor - Δ) and o = wrap(o - Δ) to every record. After reset every record is in the restarted
-state.
+anchor = wrap(anchor - Δ) and o = wrap(o - Δ) to every record. After reset every record
+is in the restarted state.
 
 The records are held in flops, because GATE_ADJUST and the mean port reach them outside
 the sample pipeline. Only the warm-up count, run and miss flag are reset. The other fields

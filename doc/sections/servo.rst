@@ -56,8 +56,9 @@ Message handling
      unlock threshold adds one to a run and anything else clears it, and a run of the
      unlock count moves the mode to ACQUIRE (lock lost). Counts of 0 and 1 both act on
      the first qualifying sample. The run is cleared on every mode change, so a switchover
-   in ACQUIRE or TRACK keeps it. Each of these mode changes is a LOOP_SWITCH to the new
-     gain set right after the update, using this sample's u. In TRACK, the integrator
+     in ACQUIRE or TRACK keeps it. Each of these mode changes is a LOOP_SWITCH to the
+     new gain set right after the update, which moves the proportional step of the loop
+     filter's smoothed input into the integrator (see Loop filter). In TRACK, the integrator
      after the update is also a holdover sample (sample_valid), except on the update
      that loses the lock, where the memory is cleared instead. Every loop response, of
      any operation, has its word handed to the counter, in the order of the responses.
