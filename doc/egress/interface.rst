@@ -264,9 +264,9 @@ also sets CANCEL, in which case the cancel is applied first and the commit then 
 afresh. A COMMIT on a DISABLED port gets SLVERR.
 
 The registers see a swap three cycles after the cycle t in which the time inputs show its
-crossing sample. A CANCEL, alone or with COMMIT, or a write that clears ENABLE acts before
-the swap when its bvalid rises in cycle t + 2 or earlier, and the swap then does not
-happen. With bvalid from t + 3 the swap has happened. The lock of the swapped commit
+crossing sample. A CANCEL, alone or with COMMIT, acts before the swap when its bvalid
+rises in cycle t + 2 or earlier, and a write that clears ENABLE when its bvalid rises in
+t + 3 or earlier. The swap then does not happen. After that the swap has happened. The lock of the swapped commit
 holds through t + 5. A write to a locked register or to a list entry with its bvalid up
 to t + 5 gets SLVERR, and from t + 6 the locked registers and the new edit bank take
 writes.
@@ -653,7 +653,7 @@ Where requests meet
 * A jump during an anchor restarts it. A jump sample never swaps, so a swap due on that
   sample waits for the re-anchored pending grid.
 * A drop and a grant of the same port go by rank, one per cycle.
-* A CTRL write that clears ENABLE with its bvalid up to two cycles after the cycle in
+* A CTRL write that clears ENABLE with its bvalid up to three cycles after the cycle in
   which the time inputs show a swap's crossing sample wins. The port is DISABLED and the
   swap does not happen (RUN_BANK, SWAPS and the SWAP cause are unchanged).
 * The lock of a swapped commit ends five cycles after the cycle in which the time inputs
