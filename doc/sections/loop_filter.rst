@@ -27,23 +27,18 @@ For an update with input u (raw, ns·2^16) and gain set g (the request's req_tra
 * I' = I + dI, saturated to the signed 64-bit range.
 * F_unc = F_nom + (I' >>> 32) + P. If F_unc > hi then F = hi, and I' = I when dI > 0.
   If F_unc < lo then F = lo, and I' = I when dI < 0. Otherwise F = F_unc.
-* I = I', u is kept as the last input and g becomes the current gain set.
-* The smoothed input moves a sixteenth of the way toward u:
-  ū = ū + ((u - ū) >>> 4), on the signed 48-bit raw values.
+* I = I', and u is kept as the last input.
 
 LOOP_LOAD with a value v sets I = v limited to [-clamp·2^32, clamp·2^32], sets the last
-input and ū to 0 and gives F = F_nom + (I >>> 32). It leaves the gain set as it is.
+input to 0 and gives F = F_nom + (I >>> 32).
 
-LOOP_SWITCH to gain set g' (req_track) from the current set g moves the proportional
-step of the smoothed input into the integrator: I = I + (P_g(ū) - P_g'(ū))·2^32,
-saturated to the signed 64-bit range, where P_g(u) is the P above. F is then formed from
-the new I and P_g'(ū) with the same clamp, but I is never held back by the anti-windup
-rule, and g' becomes the current set. So the proportional correction that the loop has
-been applying stays in the frequency, while most of the noise of the last sample does
-not. A sample 8 ns late moves ū by 0.5 ns, so the integrator takes the proportional step
-of 0.5 ns, and the difference P_g(u_last) - P_g(ū) stays in the frequency only until the
-next update. After reset I = 0, the
-last input and ū are 0 and the gain set is ACQUIRE.
+LOOP_SWITCH to gain set g' (req_track) is an update of the last input u with the gains of
+g' and no integral term: I stays as it is, and F = F_nom + (I >>> 32) + P_g'(u) with the
+clamp above. I is the only state that carries frequency from one update to the next, so
+the switch leaves in it the frequency that the loop has integrated, and nothing derived
+from the phase error of the moment. The proportional term is a phase correction; it takes
+the new gain at once, and the loop's phase does not move at the switch. After reset I = 0
+and the last input is 0.
 
 .. list-table::
    :header-rows: 1
@@ -76,7 +71,7 @@ presented while the filter is busy is lost, and the checker flags it.
    * - LOOP_UPDATE
      - 13
    * - LOOP_SWITCH
-     - 14
+     - 13
    * - LOOP_LOAD
      - 5
 
@@ -89,9 +84,8 @@ and saturated while the next one is still in the multiplier. I + dI is formed wh
 Kp product is shifted, and the word and both clamp tests come from three sums preset to
 F_nom, -clamp - 1 and clamp, to which (I' >>> 32) and then P are added.
 
-A switch issues the three digits of |ū|, kept from the last update, first with Kp of
-the current set and then with Kp of the new one, and forms (I >>> 32) + P_g(ū) - P_g'(ū)
-and then the word from the new I and P_g'(ū).
+A switch runs the same steps on the last input with a zero integral gain, so its dI is 0
+and I' = I.
 
 Choosing the gains
 ~~~~~~~~~~~~~~~~~~

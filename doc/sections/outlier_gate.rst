@@ -13,12 +13,14 @@ format, >> on d is a logical shift and >>> on an offset an arithmetic one.
 For a sample e on port p, with the programmed K (6.2 fixed point), floor, tolerance,
 run length L (2 to 15), warm-up W and initial deviation d0:
 
-* r = wrap(e - m) and a = min(|r|, 2^32 - 1).
+* r = wrap(e - m), a = min(|r|, 2^32 - 1), and thr = max(min((K·d) >> 2, 2^32 - 1), floor)
+  from the record's d before the sample.
 * If the warm-up count is 0 the record starts: m = e, d = d0, the sample is accepted.
-* Else if the warm-up count is below W: m = wrap(m + (r >>> 2)),
-  d = d + ((a - d) >>> 2) in signed arithmetic, and the sample is accepted.
-* Otherwise the sample is judged against thr = max(min((K·d) >> 2, 2^32 - 1), floor).
-  It is rejected when a > thr. Whether or not it is rejected, the median takes a step
+* Else if the warm-up count is below W, r and a are first limited to twice the threshold,
+  l = min(2·thr, 2^32 - 1): r_l = max(-l, min(r, l)) and a_l = min(a, l). Then
+  m = wrap(m + (r_l >>> 2)), d = d + ((a_l - d) >>> 2) in signed arithmetic, and the
+  sample is accepted.
+* Otherwise the sample is judged against thr. It is rejected when a > thr. Whether or not it is rejected, the median takes a step
   s = min(a, max(d >> 3, 1)) toward it (m = wrap(m + s) for r > 0, wrap(m - s) for
   r < 0), and d moves multiplicatively: d + max(d >> 4, 1) when a > d, d - (d >> 4)
   when a < d.
@@ -36,9 +38,16 @@ The offset mean follows every sample, in warm-up too:
 
 So the first sample that counts replaces o, and each later one moves o by 1/2, 1/4,
 1/8 or 1/16 of its difference once 1, 3, 7 or 15 samples have counted, and by 1/32 from
-31 on. In warm-up the median moves a quarter of the way toward every sample, even a
-message delayed by microseconds, but such a sample lies beyond thr (never below the
-floor) while d reflects on-time samples, and leaves o alone. With arrival jitter uniform in ±8 ns, o has an rms error of about 0.65 ns after 60
+31 on. In warm-up a sample within thr moves m a quarter of the way toward it, and a
+sample beyond thr moves m by at most thr / 2 and d to at most d + (2·thr - d) / 4. So a
+message delayed by microseconds neither counts in o nor opens the threshold for the next
+one: with the reset settings and on-time samples (d near 4 ns, thr at the 20 ns floor)
+one delayed message raises thr to about 52 ns, two in a row to about 143 ns and three
+in a row to about 393 ns, so up to three messages delayed by 300 ns or more, in a row or
+apart, stay out of o, and a fourth in a row can count. A steady offset beyond thr, such
+as the on-time samples after a first sample that was itself delayed, still raises thr by
+up to 2.75 times per sample until m reaches it, and a drift too fast for that at a low
+update rate takes d to its 2^32 - 1 saturation, where every sample is within thr. With arrival jitter uniform in ±8 ns, o has an rms error of about 0.65 ns after 60
 samples and 0.59 ns from about 100 on, against about 1.4 ns for m. Under a steady drift
 of v per sample, o lags the samples by about 31·v.
 

@@ -57,8 +57,8 @@ Message handling
      unlock count moves the mode to ACQUIRE (lock lost). Counts of 0 and 1 both act on
      the first qualifying sample. The run is cleared on every mode change, so a switchover
      in ACQUIRE or TRACK keeps it. Each of these mode changes is a LOOP_SWITCH to the
-     new gain set right after the update, which moves the proportional step of the loop
-     filter's smoothed input into the integrator (see Loop filter). In TRACK, the integrator
+     new gain set right after the update, which leaves the integrator as it is and applies
+     the new gains to the last input (see Loop filter). In TRACK, the integrator
      after the update is also a holdover sample (sample_valid), except on the update
      that loses the lock, where the memory is cleared instead. Every loop response, of
      any operation, has its word handed to the counter, in the order of the responses.
@@ -105,9 +105,10 @@ then looks again before taking the next message.
      PBO = PBO + wrap(o_B - o_A). The mode is unchanged.
 
    Here o_A and o_B are the offset means of the old and the new port's trackers (see
-   Outlier gate). They take no sample beyond the gate's threshold, in warm-up either, so
-   a delayed message never reaches a build-out, and they average the arrival jitter over
-   up to 32 samples. A port proposed after few samples gives a build-out as noisy as
+   Outlier gate). They take no sample beyond the gate's threshold, in warm-up either, and a
+   sample beyond it widens the warm-up threshold only by a bounded factor, so delayed
+   messages stay out of a build-out (up to three in a row at the reset settings), and
+   they average the arrival jitter over up to 32 samples. A port proposed after few samples gives a build-out as noisy as
    those few samples, so a larger QUALIFY gives a quieter build-out.
 
    sel.commit is raised in the cycle in which the servo reads the proposal, so the commit
@@ -191,17 +192,17 @@ after the update's response, in parallel with the word transfer.
      - 1
      - 36
    * - LOOP_SWITCH
-     - 14
-     - 50
+     - 13
+     - 49
    * - switch word to the counter
      - 1
-     - 51
+     - 50
    * - return to the boundary
      - 1
-     - 52
+     - 51
 
 The total is 25 cycles plus the loop filter's update and switch latencies (see Loop
-filter, Latency): 25 + 13 + 14 = 52 cycles, 12 below the budget. The other messages take
+filter, Latency): 25 + 13 + 13 = 51 cycles, 13 below the budget. The other messages take
 less:
 
 .. list-table::
@@ -218,11 +219,11 @@ less:
    * - accepted source sample, no lock change
      - 37
    * - real step in TRACK (with the switch to the acquisition gains)
-     - 41
+     - 40
 
 The servo checker asserts the budget on every message (a_message_budget in
 dnd_servo_chk). It is bound in the servo's unit testbench (dv/unit/servo, run by make
-test), whose loop filter answers with the latencies above, so the 52-cycle message is
+test), whose loop filter answers with the latencies above, so the 51-cycle message is
 exercised by every lock change. A boundary step adds
 17 cycles of normalization, the step handshake, the bus latency and 15 cycles of GATE_ADJUST. A
 build-out takes 21 cycles, the first of which checks that the selector took the commit.
