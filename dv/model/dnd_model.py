@@ -251,7 +251,8 @@ class OutlierGate:
         rec = self.records[port]
         r = wrap(e - rec.median)
         a = min(abs(r), DIST_MAX)
-        within = a <= self.threshold(rec.dev)
+        thr = self.threshold(rec.dev)
+        within = a <= thr
 
         # Start and warm-up
         if rec.count == 0 or rec.count < cfg.warmup:
@@ -261,8 +262,12 @@ class OutlierGate:
                 rec.median_known = True
                 self.restart_mean(rec, e)
             else:
-                rec.median = wrap(rec.median + asr(r, 2))
-                rec.dev = rec.dev + asr(a - rec.dev, 2)
+                # pull toward the sample limited to twice the threshold
+                limit = min(2 * thr, DIST_MAX)
+                r_limited = saturate(r, -limit, limit)
+                a_limited = min(a, limit)
+                rec.median = wrap(rec.median + asr(r_limited, 2))
+                rec.dev = rec.dev + asr(a_limited - rec.dev, 2)
                 if within:
                     self.add_to_mean(rec, e)
             rec.dev = saturate(rec.dev, 1, DIST_MAX)
@@ -366,7 +371,7 @@ def integ_term(u, ki):
 
 
 # request to response, in cycles
-LOOP_LATENCY = {LOOP_UPDATE: 13, LOOP_SWITCH: 14, LOOP_LOAD: 5}
+LOOP_LATENCY = {LOOP_UPDATE: 13, LOOP_SWITCH: 13, LOOP_LOAD: 5}
 
 
 class LoopFilter:
@@ -378,8 +383,7 @@ class LoopFilter:
 
     def reset(self):
         self.integ = 0
-        self.u_smooth = 0
-        self.track = False
+        self.u_last = 0
         self.freq = FREQ_NOM
         self.clamp_hi = False
         self.clamp_lo = False
@@ -409,31 +413,23 @@ class LoopFilter:
         if (self.clamp_hi and d_i > 0) or (self.clamp_lo and d_i < 0):
             integ_next = self.integ
         self.integ = integ_next
-        self.u_smooth += (u - self.u_smooth) >> 4
-        self.track = bool(track)
+        self.u_last = u
         return self._result()
 
     def load(self, value):
         limit = self.clamp() << 32
         # A load cut at the clamp reports it, so that holdover stops extrapolating past it
         self.integ = saturate(value, -limit, limit)
-        self.u_smooth = 0
+        self.u_last = 0
         self.freq = FREQ_NOM + (self.integ >> 32)
         self.clamp_hi = value > limit
         self.clamp_lo = value < -limit
         return self._result()
 
     def switch(self, track):
-        kp_old, _ = self.cfg.gains(self.track)
-        kp_new, _ = self.cfg.gains(track)
-        p_new = prop_term(self.u_smooth, kp_new)
-
-        # proportional step into I, kept even at the clamp
-        moved = (prop_term(self.u_smooth, kp_old) - p_new) << 32
-        self.integ = saturate(self.integ + moved, INTEG_MIN, INTEG_MAX)
-        self.track = bool(track)
-
-        f_unc = FREQ_NOM + (self.integ >> 32) + p_new
+        """An update of the last input with the gains of the new set and no integral term."""
+        kp, _ = self.cfg.gains(track)
+        f_unc = FREQ_NOM + (self.integ >> 32) + prop_term(self.u_last, kp)
         self.freq, self.clamp_hi, self.clamp_lo = self._limit(f_unc)
         return self._result()
 

@@ -105,7 +105,7 @@ def gate_directed(w):
 
     w.section("mean")
     w.config(k=16, warmup=4, run_len=3, floor=20 * NS, run_tol=50 * NS, d_init=4 * NS)
-    # delayed messages in warm-up move the median but not the mean
+    # delayed messages in warm-up leave the mean alone
     port = w.fresh(0)
     for i, delay in enumerate((0, 0, 3_000, 0, 0, 5_000, 0, 0, 0)):
         w.sample(port, base + (i % 3) * NS + delay * NS)
@@ -252,6 +252,56 @@ def gate_directed(w):
         w.sample(1, 1 << 20)
         w.sample(1, (1 << 20) + distance)
         w.sample(1, (1 << 20) - distance)
+
+
+def delayed_warmup_run(w, port, centre, delays, jitter, samples=24):
+    """A restarted record fed on-time samples, some of them delayed, with the mean checked
+    to stay clear of every delayed one."""
+    w.restart(port)
+    rec = w.gate.records[port]
+    for n in range(1, samples + 1):
+        e = centre + jitter.randrange(-8 * NS, 8 * NS + 1)
+        if n in delays:
+            before = (rec.mean, rec.mean_count)
+            w.sample(port, e - delays[n])
+            assert (rec.mean, rec.mean_count) == before
+        else:
+            w.sample(port, e)
+
+
+def gate_warmup_directed(w):
+    jitter = random.Random(2)
+    reset_like = dict(k=16, warmup=16, run_len=4, floor=20 * NS, run_tol=50 * NS,
+                      d_init=4 * NS)
+
+    w.section("warmup_two_delayed")
+    w.config(**reset_like)
+    runs = []
+    for delay in (3_000 * NS, 300 * NS):
+        for first in range(2, 8):
+            for second in range(first + 1, 8):
+                runs.append({first: delay, second: delay})
+        for start in (2, 5):
+            runs.append({start + i: delay for i in range(3)})
+    for index, delays in enumerate(runs):
+        centre = m.wrap(jitter.randrange(-m.OFS_HALF, m.OFS_HALF))
+        delayed_warmup_run(w, w.port(index), centre, delays, jitter)
+
+    w.section("warmup_far")
+    w.config(**reset_like)
+    # on time from the second sample on, after a first sample 3 us late
+    for index, sign in enumerate((1, -1)):
+        port = w.fresh(index)
+        centre = sign * 2_000 * NS
+        w.sample(port, centre - sign * 3_000 * NS)
+        for _ in range(39):
+            w.sample(port, centre + jitter.randrange(-8 * NS, 8 * NS + 1))
+    # drifts of 3 us and 200 us per sample
+    for index, drift in enumerate((3_000 * NS, -3_000 * NS, 200_000 * NS, -200_000 * NS)):
+        port = w.fresh(index + 2)
+        for n in range(40):
+            w.sample(port, n * drift + jitter.randrange(-8 * NS, 8 * NS + 1))
+    assert w.gate.records[w.port(4)].dev == m.DIST_MAX
 
 
 def gate_random(w, rng, count):
@@ -430,10 +480,10 @@ def loop_directed(w):
     w.config(kp_acq=(0xC000, 16), ki_acq=(0x8000, 30), kp_trk=(0x3000, 20),
              ki_trk=(0x8000, 34), clamp=m.CLAMP_MAX)
     w.update(300 * NS)
-    w.config(kp_acq=(0xC400, 16))  # current set, mantissa
+    w.config(kp_acq=(0xC400, 16))  # set of the last update, mantissa
     w.switch(1)
     w.update(-40 * NS, track=1)
-    w.config(kp_trk=(0x3000, 21))  # current set, shift
+    w.config(kp_trk=(0x3000, 21))  # set of the last update, shift
     w.switch(0)
     w.config(kp_acq=(0xC400, 17))
     w.switch(0)
@@ -466,8 +516,8 @@ def loop_directed(w):
     w.config(kp_trk=(0x4000, 18))
     w.switch(1)
 
-    # the smoothed input behind the switch
-    w.section("switch_smooth")
+    # the last input behind the switch
+    w.section("switch_last")
     w.config(kp_acq=(0xC000, 16), ki_acq=(0x8000, 30), kp_trk=(0x3000, 20),
              ki_trk=(0x8000, 34), clamp=m.CLAMP_MAX)
     for _ in range(40):
@@ -493,7 +543,7 @@ def loop_directed(w):
     w.update(-7 * NS, track=1)
     w.switch(0)
 
-    # the step into I at the clamp and at the 64-bit limits
+    # switches at the clamp and with P at its limit
     w.config(kp_acq=(1, 0), ki_acq=(0, 0), kp_trk=(4, 0), ki_trk=(0, 0), clamp=100)
     for sign in (1, -1):
         w.load(sign * (90 << 32))
@@ -511,6 +561,47 @@ def loop_directed(w):
         w.update(m.U_MIN, track=1)
     w.switch(0)
     w.switch(1)
+
+    w.section("switch_keeps_integ")
+    w.config(kp_acq=(0xC000, 16), ki_acq=(0x8000, 30), kp_trk=(0x3000, 20),
+             ki_trk=(0x8000, 34), clamp=m.CLAMP_MAX)
+    # 20 us puts F on the clamp with the ACQUIRE Kp only, 2^40 with either
+    for track in (0, 1):
+        for u in (3 * NS, -3 * NS, 2_000 * NS, -2_000 * NS, 20_000 * NS, -20_000 * NS,
+                  1 << 40, -(1 << 40), 1, -1):
+            w.update(u, track)
+            w.switch(1 - track)
+            w.switch(1 - track)
+            w.switch(track)
+    # I near the clamp, so a small P of either sign crosses it
+    for sign in (1, -1):
+        w.load(sign * ((m.CLAMP_MAX - 1_000) << 32))
+        w.update(sign * 300 * NS, track=1)
+        w.switch(0)
+        w.switch(1)
+        w.update(-sign * 300 * NS, track=0)
+        w.switch(1)
+        w.switch(0)
+    # after a load the last input is 0
+    for value in (5 << 32, -(5 << 32) - 7, (m.CLAMP_MAX << 32) + 1, m.INTEG_MIN):
+        w.update(20_000 * NS)
+        w.load(value)
+        w.switch(1)
+        w.switch(0)
+        w.update(-40 * NS, track=1)
+        w.switch(0)
+    # a narrow clamp, with I on it from the updates
+    w.config(clamp=1_000_000)
+    for sign in (1, -1):
+        for _ in range(3):
+            w.update(sign * 20_000 * NS)
+        w.switch(1)
+        w.update(sign * 7 * NS, track=1)
+        w.switch(0)
+        w.switch(1)
+    w.reset()
+    w.switch(1)
+    w.switch(0)
 
     w.section("shifts")
     for shift in (0, 1, 31, 32, 33, 47, 48, 62, 63):
@@ -604,6 +695,7 @@ def main():
     gate_lines = []
     writer = GateWriter(gate_lines)
     gate_directed(writer)
+    gate_warmup_directed(writer)
     gate_random(writer, rng, args.gate_count)
     write(GATE_FILE, command, gate_lines, gate_legend)
     outputs = [(GATE_FILE, gate_lines)]
@@ -614,6 +706,7 @@ def main():
         lines = []
         writer = GateWriter(lines, ports)
         gate_directed(writer)
+        gate_warmup_directed(writer)
         gate_random(writer, random.Random(args.seed * 100 + ports), args.gate_count)
         path = GATE_PORTS_FILE.format(ports=ports)
         write(path, command, lines, gate_legend)

@@ -2,7 +2,9 @@
 
 import copy
 import os
+import random
 import sys
+from itertools import combinations
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -117,10 +119,10 @@ def test_tracker_offset_mean():
     rec = gate.records[0]
     gate.sample(0, 0)
     assert (rec.mean, rec.mean_count) == (0, 0)
-    # delayed in warm-up: accepted and followed by the median, but beyond thr = 20 ns
+    # delayed in warm-up: accepted, beyond thr = 20 ns, and pulls m and d from 40 ns only
     assert gate.sample(0, 4_000 * NS).accept
-    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (1_000 * NS, 1_003 * NS, 0, 0)
-    # judged, thr = 4012 ns: the first sample that counts replaces o
+    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (10 * NS, 13 * NS, 0, 0)
+    # judged, thr = 52 ns: the first sample that counts replaces o
     assert gate.sample(0, 8 * NS).accept
     assert (rec.mean, rec.mean_count) == (8 * NS, 1)
     gate.sample(0, 2 * NS)
@@ -163,6 +165,179 @@ def test_tracker_offset_mean_weights():
     assert rec.mean == NS - 8
     assert m.mean_shift(0) == 0 and m.mean_shift(2) == 1 and m.mean_shift(3) == 2
     assert m.mean_shift(30) == 4 and m.mean_shift(31) == 5
+
+
+RESET_GATE = dict(k=16, warmup=16, run_len=4, floor=20 * NS, run_tol=50 * NS, d_init=4 * NS)
+
+
+def test_warmup_limit_of_one_sample():
+    gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
+    rec = gate.records[0]
+    gate.sample(0, 0)
+    # thr = 20 ns at the floor, so l = 40 ns: m takes 10 ns and d = 4 + (40 - 4) / 4
+    assert gate.sample(0, -3_000 * NS) == m.GateResult(True, True, False)
+    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (-10 * NS, 13 * NS, 0, 0)
+
+    # within thr = 52 ns nothing is limited, and the sample counts
+    gate.sample(0, 30 * NS)
+    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (0, 19_75 * NS // 100,
+                                                               30 * NS, 1)
+
+    # beyond thr = 79 ns but within l = 158 ns: a full quarter, and o is left
+    gate.sample(0, 100 * NS)
+    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (
+        25 * NS, 39_8125 * NS // 10_000, 30 * NS, 1)
+
+    # thr = 159.25 ns, so r below -l = -318.5 ns moves m by 79.625 ns
+    gate.sample(0, -(1 << 40))
+    assert (rec.median, rec.dev) == (-54_625 * NS // 1_000, 109_484375 * NS // 1_000_000)
+
+
+def test_warmup_limit_at_the_distance_range():
+    gate = m.OutlierGate(cfg=m.GateConfig(k=255, warmup=4, floor=m.DIST_MAX, d_init=m.DIST_MAX))
+    rec = gate.records[0]
+    gate.sample(0, 0)
+    # 2 * thr is cut to 2^32 - 1, and so is a
+    gate.sample(0, -(1 << 40))
+    assert (rec.median, rec.dev) == (-(m.DIST_MAX >> 2) - 1, m.DIST_MAX)
+    # 2 * thr above 2^32 - 1 is cut as well
+    gate = m.OutlierGate(cfg=m.GateConfig(k=4, warmup=4, floor=(1 << 31) + 5, d_init=1))
+    rec = gate.records[0]
+    gate.sample(0, 0)
+    gate.sample(0, 1 << 40)
+    assert (rec.median, rec.dev) == (m.DIST_MAX >> 2, 1 + ((m.DIST_MAX - 1) >> 2))
+
+
+def delays_in_a_row(count, delay, jitter=None, before=3):
+    """Threshold after each of count delayed samples that follow on-time ones, and whether
+    each one counted in o."""
+    gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
+    rec = gate.records[0]
+
+    def noise():
+        return 0 if jitter is None else jitter.randrange(-8 * NS, 8 * NS + 1)
+
+    for _ in range(before):
+        gate.sample(0, noise())
+    thresholds = []
+    counted = []
+    for _ in range(count):
+        mean_count = rec.mean_count
+        gate.sample(0, noise() - delay)
+        thresholds.append(gate.threshold(rec.dev))
+        counted.append(rec.mean_count != mean_count)
+    return thresholds, counted
+
+
+def test_warmup_threshold_after_delayed_messages():
+    # d at 4 ns exactly: 52, 143 and 393.25 ns after one, two and three in a row
+    thresholds, counted = delays_in_a_row(3, 3_000 * NS, before=1)
+    assert thresholds == [52 * NS, 143 * NS, 393 * NS + NS // 4]
+    assert counted == [False] * 3
+
+    # with arrival jitter of +/-8 ns, on average within 10 % of those
+    jitter = random.Random(3)
+    sums = [0, 0, 0]
+    runs = 500
+    for _ in range(runs):
+        thresholds, counted = delays_in_a_row(3, 3_000 * NS, jitter=jitter)
+        assert counted == [False] * 3
+        sums = [total + value for total, value in zip(sums, thresholds)]
+    for total, figure in zip(sums, (52, 143, 393)):
+        assert abs(total / runs / NS - figure) < 0.1 * figure, (total / runs / NS, figure)
+
+
+def test_warmup_fourth_delay_in_a_row_can_count():
+    # The third of 300 ns is only 264 ns from m, within l = 286 ns, so thr reaches 371.25 ns
+    # rather than 393.25 ns. The fourth is then 198 ns from m, which has moved 102 ns.
+    thresholds, counted = delays_in_a_row(4, 300 * NS, before=1)
+    assert thresholds[:3] == [52 * NS, 143 * NS, 371 * NS + NS // 4]
+    assert counted == [False, False, False, True]
+    _, counted = delays_in_a_row(4, 3_000 * NS, before=1)
+    assert counted == [False] * 4
+
+
+def test_warmup_three_delays_stay_out_of_mean():
+    jitter = random.Random(5)
+    positions = range(2, 19)
+    patterns = [set(p) for size in (1, 2, 3) for p in combinations(positions, size)]
+    for delay in (300 * NS, -300 * NS, 3_000 * NS, 1_000_000 * NS):
+        for pattern in patterns:
+            gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
+            rec = gate.records[0]
+            for n in range(1, 24):
+                e = jitter.randrange(-8 * NS, 8 * NS + 1)
+                mean_count = rec.mean_count
+                if n in pattern:
+                    gate.sample(0, e - delay)
+                    assert rec.mean_count == mean_count, (delay, sorted(pattern), n)
+                else:
+                    gate.sample(0, e)
+                    assert rec.mean_count == min(mean_count + 1, m.MEAN_COUNT_MAX) or n == 1
+            # o averages the on-time samples only, so it stays within their +/-8 ns, less
+            # a unit for each flooring step
+            assert -8 * NS - 23 <= rec.mean <= 8 * NS
+
+
+def test_warmup_pull_bounded_by_threshold():
+    # a warm-up sample beyond thr moves m by at most thr / 2 and d to at most
+    # d + (2 * thr - d) / 4
+    rng = random.Random(11)
+    for _ in range(2_000):
+        cfg = m.GateConfig(k=rng.randrange(256), warmup=255, floor=rng.randrange(1 << 30),
+                           d_init=rng.randrange(1, 1 << 30))
+        gate = m.OutlierGate(cfg=cfg)
+        rec = gate.records[0]
+        gate.sample(0, 0)
+        for _ in range(4):
+            gate.sample(0, rng.randrange(-(1 << 34), 1 << 34))
+        median, dev, thr = rec.median, rec.dev, gate.threshold(rec.dev)
+        e = m.wrap(median + rng.choice((-1, 1)) * rng.randrange(thr + 1, 1 << 45))
+        gate.sample(0, e)
+        assert abs(m.wrap(rec.median - median)) <= thr // 2 + 1
+        assert rec.dev <= dev + (2 * thr - dev) / 4
+
+
+def test_warmup_threshold_growth_for_a_steady_offset():
+    # first sample 3 us late, then on time: thr grows by at most 2.75 per sample
+    for jitter in (None, random.Random(8)):
+        gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
+        rec = gate.records[0]
+        gate.sample(0, 3_000 * NS)
+        ratios = []
+        for _ in range(14):
+            thr = gate.threshold(rec.dev)
+            gate.sample(0, 0 if jitter is None else jitter.randrange(-8 * NS, 8 * NS + 1))
+            ratios.append(gate.threshold(rec.dev) / thr)
+        assert max(ratios) <= 2.75
+        assert max(ratios) > 2.74
+        # m has reached the on-time samples by the end of warm-up
+        assert abs(rec.median) < 200 * NS and rec.mean_count > 0
+    # the bound holds for any steady offset with K = 16
+    for offset in (30, 100, 1_000, 10_000, 100_000, 5_000_000):
+        gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
+        rec = gate.records[0]
+        gate.sample(0, offset * NS)
+        for _ in range(14):
+            thr = gate.threshold(rec.dev)
+            gate.sample(0, 0)
+            assert gate.threshold(rec.dev) <= 2.75 * thr
+
+
+def test_warmup_fast_drift_saturates_deviation():
+    # 200 us per sample outruns m, d reaches 2^32 - 1, and then every sample is within thr
+    gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
+    rec = gate.records[0]
+    saturated = None
+    for n in range(40):
+        mean_count = rec.mean_count
+        res = gate.sample(0, n * 200_000 * NS)
+        if saturated is not None:
+            assert res.accept and rec.mean_count == min(mean_count + 1, m.MEAN_COUNT_MAX)
+        elif rec.dev == m.DIST_MAX:
+            saturated = n
+    assert saturated is not None and saturated < 20
+    assert gate.threshold(rec.dev) == m.DIST_MAX
 
 
 def test_build_outs_use_offset_mean():
@@ -212,82 +387,88 @@ def test_loop_load_limits_and_switch():
     assert loop.load(1 << 50).integ == 100 << 32
     assert loop.load(-(1 << 50)).freq == m.FREQ_NOM - 100
     loop.load(0)
-    res = loop.update(640, track=False)
+    res = loop.update(240, track=False)
     assert res == m.LoopResult(m.FREQ_NOM + 100, 0, True, False)
 
-    # u_s = 40, so I takes 40 - 10 and F keeps 30 + 10
+    # P of the last input, 240 >> 2 with the TRACK Kp, leaves the clamp
     res = loop.switch(True)
-    assert res == m.LoopResult(m.FREQ_NOM + 40, 30 << 32, False, False)
+    assert res == m.LoopResult(m.FREQ_NOM + 60, 0, False, False)
     res = loop.switch(False)
-    assert res == m.LoopResult(m.FREQ_NOM + 40, 0, False, False)
+    assert res == m.LoopResult(m.FREQ_NOM + 100, 0, True, False)
 
-    # a load clears u_s, so a switch after it leaves I alone
-    loop.load(7 << 32)
+    # a load sets the last input to 0, so a switch after it gives F_nom + (I >>> 32)
+    loop.load((7 << 32) + 5)
+    assert loop.u_last == 0
     res = loop.switch(True)
-    assert res == m.LoopResult(m.FREQ_NOM + 7, 7 << 32, False, False)
+    assert res == m.LoopResult(m.FREQ_NOM + 7, (7 << 32) + 5, False, False)
+    res = loop.switch(False)
+    assert res == m.LoopResult(m.FREQ_NOM + 7, (7 << 32) + 5, False, False)
 
 
-def test_loop_switch_uses_smoothed_input():
-    cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(0, 0), kp_trk=m.Gain(1, 2),
+def test_loop_switch_keeps_integrator():
+    cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(1, 0), kp_trk=m.Gain(1, 2),
                        ki_trk=m.Gain(0, 0), clamp=m.CLAMP_MAX)
     loop = m.LoopFilter(cfg)
-    loop.update(160, track=False)
-    assert loop.u_smooth == 10
+    assert loop.update(160, track=False) == m.LoopResult(m.FREQ_NOM + 320, 160 << 32,
+                                                         False, False)
+    assert loop.update(480, track=False) == m.LoopResult(m.FREQ_NOM + 1_120, 640 << 32,
+                                                         False, False)
 
-    # A late last sample moves u_s by a sixteenth only. The rule without a transfer
-    # would give (F_nom + 120, 0) and a transfer of P(u_last) (F_nom + 480, 360 << 32).
-    loop.update(480, track=False)
-    assert loop.u_smooth == 39
+    # I stays, and P takes the TRACK Kp on the last input: 480 >> 2 = 120
     res = loop.switch(True)
-    assert res == m.LoopResult(m.FREQ_NOM + 39, 30 << 32, False, False)
+    assert res == m.LoopResult(m.FREQ_NOM + 760, 640 << 32, False, False)
+    assert loop.switch(True) == res
+    res = loop.switch(False)
+    assert res == m.LoopResult(m.FREQ_NOM + 1_120, 640 << 32, False, False)
 
-    # the step rounds toward -inf, P toward zero
-    loop = m.LoopFilter(cfg)
-    loop.update(-1, track=False)
-    assert loop.u_smooth == -1
-    loop.update(-145, track=False)
-    assert loop.u_smooth == -10
+    # a TRACK update has no integral term here, and P truncates toward zero: -(5 >> 2)
+    res = loop.update(-5, track=True)
+    assert res == m.LoopResult(m.FREQ_NOM + 639, 640 << 32, False, False)
+    res = loop.switch(False)
+    assert res == m.LoopResult(m.FREQ_NOM + 635, 640 << 32, False, False)
     res = loop.switch(True)
-    assert res == m.LoopResult(m.FREQ_NOM - 10, -(8 << 32), False, False)
-    res = loop.switch(True)
-    assert res == m.LoopResult(m.FREQ_NOM - 10, -(8 << 32), False, False)
+    assert res == m.LoopResult(m.FREQ_NOM + 639, 640 << 32, False, False)
 
-    # reset clears u_s
+    # reset clears I and the last input
     loop.reset()
-    assert loop.switch(True) == m.LoopResult(m.FREQ_NOM, 0, False, False)
+    assert loop.switch(False) == m.LoopResult(m.FREQ_NOM, 0, False, False)
 
 
-def test_loop_switch_moves_integrator_at_clamp():
-    cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(0, 0), kp_trk=m.Gain(4, 0),
+def test_loop_switch_at_clamp_keeps_integrator():
+    cfg = m.LoopConfig(kp_acq=m.Gain(1, 0), ki_acq=m.Gain(0, 0), kp_trk=m.Gain(1, 5),
                        ki_trk=m.Gain(0, 0), clamp=100)
     for sign, hi, lo in ((1, True, False), (-1, False, True)):
         loop = m.LoopFilter(cfg)
         loop.load(sign * (90 << 32))
         res = loop.update(sign * 320, track=False)
         assert res == m.LoopResult(m.FREQ_NOM + sign * 100, sign * (90 << 32), hi, lo)
-        assert loop.u_smooth == sign * 20
 
-        # u_s = 20 gives P of 20 and 80, and the switch back moves I toward the clamp
-        # that F already sits at, which anti-windup would have refused
+        # P = 320 >> 5 = 10 puts F_unc exactly on the clamp, which is not beyond it
         res = loop.switch(True)
-        assert res == m.LoopResult(m.FREQ_NOM + sign * 100, sign * (30 << 32), hi, lo)
+        assert res == m.LoopResult(m.FREQ_NOM + sign * 100, sign * (90 << 32), False, False)
         res = loop.switch(False)
         assert res == m.LoopResult(m.FREQ_NOM + sign * 100, sign * (90 << 32), hi, lo)
 
+        # I is never moved by a switch, whichever way F_unc lies
+        loop.update(-sign * 200, track=False)
+        res = loop.switch(True)
+        assert res == m.LoopResult(m.FREQ_NOM + sign * 84, sign * (90 << 32), False, False)
 
-def test_loop_switch_saturates_integrator():
+
+def test_loop_switch_with_p_at_limit():
     cfg = m.LoopConfig(kp_acq=m.Gain(0xFFFF, 0), ki_acq=m.Gain(0, 0), kp_trk=m.Gain(0, 0),
                        ki_trk=m.Gain(0, 0), clamp=m.CLAMP_MAX)
     loop = m.LoopFilter(cfg)
-    for _ in range(20):
-        loop.update(m.U_MAX, track=False)
-    assert loop.u_smooth > 1 << 46
-
-    # P_acq(u_s) sits at the P limit, so the step of 2^72 saturates I both ways
-    res = loop.switch(True)
-    assert res == m.LoopResult(m.FREQ_NOM + m.CLAMP_MAX, m.INTEG_MAX, True, False)
-    res = loop.switch(False)
-    assert res == m.LoopResult(m.FREQ_NOM + m.CLAMP_MAX, m.INTEG_MIN, True, False)
+    loop.load(-(5 << 32))
+    assert loop.update(m.U_MAX, track=False) == m.LoopResult(
+        m.FREQ_NOM + m.CLAMP_MAX, -(5 << 32), True, False)
+    assert loop.switch(True) == m.LoopResult(m.FREQ_NOM - 5, -(5 << 32), False, False)
+    assert loop.switch(False) == m.LoopResult(
+        m.FREQ_NOM + m.CLAMP_MAX, -(5 << 32), True, False)
+    loop.update(m.U_MIN, track=False)
+    assert loop.switch(False) == m.LoopResult(
+        m.FREQ_NOM - m.CLAMP_MAX, -(5 << 32), False, True)
+    assert loop.switch(True).freq == m.FREQ_NOM - 5
 
 
 def test_loop_clamp_limited_to_pull_in_range():
@@ -299,10 +480,10 @@ def test_loop_clamp_limited_to_pull_in_range():
     assert loop.load((m.CLAMP_MAX << 32) + 1) == m.LoopResult(
         m.FREQ_NOM + m.CLAMP_MAX, m.CLAMP_MAX << 32, True, False)
     assert loop.load(-(m.CLAMP_MAX << 32)).clamp_lo is False
-    # a load keeps the gain set, an update takes the request's
+    # a load clears the last input
     loop.update(5, track=True)
     loop.load(0)
-    assert loop.track
+    assert loop.u_last == 0 and loop.switch(False).freq == m.FREQ_NOM
 
 
 def test_step_threshold_on_whole_ns():
@@ -463,7 +644,7 @@ def test_seconds_check_reads_offset_mean():
 
 
 LATENCY = {"GRSP": {m.GATE_SAMPLE: 11, m.GATE_RESTART: 1, m.GATE_ADJUST: 14},
-           "LRSP": {m.LOOP_UPDATE: 13, m.LOOP_SWITCH: 14, m.LOOP_LOAD: 5}}
+           "LRSP": {m.LOOP_UPDATE: 13, m.LOOP_SWITCH: 13, m.LOOP_LOAD: 5}}
 
 
 class TraceWriter:
@@ -648,17 +829,19 @@ def test_check_trace_switch_after_kp_write():
     index = next(i for i, line in enumerate(lines) if " LREQ 2 " in line)
     assert " CFG KP_TRK " in lines[index - 1]
     rsp = next(line for line in lines[index:] if " LRSP " in line)
-    assert int(rsp.split()[0]) - int(lines[index].split()[0]) == 14
+    assert int(rsp.split()[0]) - int(lines[index].split()[0]) == 13
     code, text = run_checker(lines)
     assert code == 0, text
     code, text = run_checker(shift_clock(lines, rsp, -3))
-    assert code != 0, "a switch answered in 11 cycles passed"
-    # the switch forms both P and the step into I with the Kp written just ahead of it
+    assert code != 0, "a switch answered in 10 cycles passed"
+    code, text = run_checker(shift_clock(lines, rsp, 1))
+    assert code != 0, "a switch answered in 14 cycles passed"
+    # the switch forms P with the Kp written just ahead of it, and leaves I alone
     plain = synthetic_trace()
     plain_rsp = next(line for line in plain if " LREQ 2 " in line)
     plain_rsp = next(line for line in plain[plain.index(plain_rsp):] if " LRSP " in line)
-    assert rsp.split()[2:] != plain_rsp.split()[2:]
-    assert rsp.split()[3] != plain_rsp.split()[3]
+    assert rsp.split()[2] != plain_rsp.split()[2]
+    assert rsp.split()[3] == plain_rsp.split()[3]
     stale_rsp = " ".join(rsp.split()[:2] + plain_rsp.split()[2:])
     stale = [stale_rsp if line == rsp else
              line.replace(rsp.split()[2], plain_rsp.split()[2])
