@@ -45,7 +45,7 @@ module dnd_servo_chk #(
   import dnd_pkg::MODE_HOLDOVER;
 
   localparam int SERVICE_LIMIT = 64;
-  localparam int WORST_MESSAGE = 52;
+  localparam int WORST_MESSAGE = 51;
 
   logic pd_busy;
   logic gate_busy;

@@ -1,9 +1,9 @@
 // Proportional-integral loop filter in position form, F = F_nom + (I >>> 32) + P. One
-// 16 x 16 multiplier forms every 48 x 16 product in three digit passes, and the two
-// products of a request follow each other through its pipeline. Every update also moves a
-// smoothed input a sixteenth of the way toward u, and a gain switch moves P_old - P_new of
-// that smoothed input into I. The word and both clamp tests come from adding I and P into
-// three preset sums, in 32-bit segments with registered carries.
+// 16 x 16 multiplier forms every 48 x 16 product in three digit passes, and an update's Ki
+// product is followed through the pipeline by its Kp product. A gain switch is an update of
+// the last input with a zero Ki, so it forms P with the new Kp and leaves I as it is. The
+// word and both clamp tests come from adding I and P into three preset sums, in 32-bit
+// segments with registered carries.
 module dnd_loop_filter (
     input logic              clk,
     input logic              rst,
@@ -27,13 +27,8 @@ module dnd_loop_filter (
   localparam int TOP_W = SUM_W - SEG_W;
   localparam int FREQ_TOP_W = FREQ_W - SEG_W;
   localparam int STEP_W = 4;
-  localparam int SMOOTH_SHIFT = 4;
-  localparam int DIFF_W = U_W + 1;
-  localparam int HALF_W = 25;
-  localparam int DIFF_TOP_W = DIFF_W - HALF_W;
-  localparam int U_TOP_W = U_W - HALF_W;
 
-  // Update steps
+  // Update steps, also taken by a switch
   localparam logic [STEP_W-1:0] STEP_FIRST = 4'd1;
   localparam logic [STEP_W-1:0] UPD_KP_ISSUE = 4'd4;
   localparam logic [STEP_W-1:0] UPD_INTEG_LO = 4'd7;
@@ -42,24 +37,6 @@ module dnd_loop_filter (
   localparam logic [STEP_W-1:0] UPD_ADD_PROP = 4'd10;
   localparam logic [STEP_W-1:0] UPD_PROP_TOP = 4'd11;
   localparam logic [STEP_W-1:0] UPD_SELECT = 4'd12;
-
-  // Smoothed input steps of an update
-  localparam logic [STEP_W-1:0] UPD_DIFF_LO = 4'd1;
-  localparam logic [STEP_W-1:0] UPD_DIFF_HI = 4'd2;
-  localparam logic [STEP_W-1:0] UPD_SMOOTH_LO = 4'd3;
-  localparam logic [STEP_W-1:0] UPD_SMOOTH_HI = 4'd4;
-  localparam logic [STEP_W-1:0] UPD_SMOOTH_MAG_LO = 4'd5;
-  localparam logic [STEP_W-1:0] UPD_SMOOTH_MAG_HI = 4'd6;
-
-  // Switch steps, the request cycle counting as step 0
-  localparam logic [STEP_W-1:0] SW_NEW_ISSUE = 4'd3;
-  localparam logic [STEP_W-1:0] SW_BASE_LO = 4'd6;
-  localparam logic [STEP_W-1:0] SW_BASE_HI = 4'd7;
-  localparam logic [STEP_W-1:0] SW_ADD_PROP = 4'd9;
-  localparam logic [STEP_W-1:0] SW_PROP_TOP = 4'd10;
-  localparam logic [STEP_W-1:0] SW_ADD_INTEG = 4'd11;
-  localparam logic [STEP_W-1:0] SW_INTEG_TOP = 4'd12;
-  localparam logic [STEP_W-1:0] SW_SELECT = 4'd13;
 
   // Load steps
   localparam logic [STEP_W-1:0] LD_LIMIT = 4'd1;
@@ -83,41 +60,21 @@ module dnd_loop_filter (
   logic                                       busy_q;
   logic        [     STEP_W-1:0]              step_q;
   loop_op_e                                   op_q;
-  logic                                       track_q;
   logic        [     DIGITS-1:0][DIGIT_W-1:0] mag_q;
   logic signed [    INTEG_W-1:0]              integ_q;
   logic        [     STEP_W-1:0]              last_step;
   logic                                       select;
 
   // Request
-  logic                                       track_req_q;
   logic        [        U_W-1:0]              input_q;
   logic                                       negative_q;
-  gain_t                                      first_gain_q;
+  gain_t                                      integ_gain_q;
   gain_t                                      prop_gain_q;
-  gain_t                                      kp_current;
   gain_t                                      kp_request;
   gain_t                                      ki_request;
   logic        [    CLAMP_W-1:0]              clamp_q;
   logic        [    CLAMP_W-1:0]              clamp_limited;
   logic signed [    INTEG_W-1:0]              load_q;
-
-  // Smoothed input, its magnitude and sign
-  logic        [        U_W-1:0]              smooth_q;
-  logic        [        U_W-1:0]              smooth_mag_q;
-  logic                                       smooth_negative_q;
-  logic        [     DIFF_W-1:0]              diff_q;
-  logic                                       diff_carry_q;
-  logic                                       smooth_carry_q;
-  logic                                       smooth_mag_carry_q;
-  logic        [       HALF_W:0]              diff_lo_sum;
-  logic        [ DIFF_TOP_W-1:0]              diff_hi_sum;
-  logic        [        U_W-1:0]              smooth_step;
-  logic        [       HALF_W:0]              smooth_lo_sum;
-  logic        [    U_TOP_W-1:0]              smooth_hi_sum;
-  logic                                       smooth_sign;
-  logic        [       HALF_W:0]              smooth_mag_lo_sum;
-  logic        [    U_TOP_W-1:0]              smooth_mag_hi_sum;
 
   // Magnitude digits of an update
   logic                                       mag_carry_q;
@@ -169,13 +126,6 @@ module dnd_loop_filter (
   logic        [      SEG_W-1:0]              int_hi_sum;
   logic                                       di_negative;
   logic                                       int_overflow;
-  logic        [      SUM_W-1:0]              switch_sum_q;
-  logic                                       switch_carry_q;
-  logic                                       switch_subtract;
-  logic                                       switch_negate;
-  logic        [        SEG_W:0]              switch_lo_sum;
-  logic        [      TOP_W-1:0]              switch_hi_sum;
-  logic        [        TOP_W:0]              switch_top;
   logic signed [    INTEG_W-1:0]              integ_new_q;
   logic                                       load_hi;
   logic                                       load_lo;
@@ -206,20 +156,13 @@ module dnd_loop_filter (
   logic                                       hit_hi;
   logic                                       hit_lo;
 
-  // Gains of the current set and of the requested one
-  assign kp_current = track_q ? csr.loop_cfg.kp_trk : csr.loop_cfg.kp_acq;
+  // Gains of the requested set
   assign kp_request = loop.req_track ? csr.loop_cfg.kp_trk : csr.loop_cfg.kp_acq;
   assign ki_request = loop.req_track ? csr.loop_cfg.ki_trk : csr.loop_cfg.ki_acq;
 
   assign clamp_limited = (csr.loop_cfg.clamp > CLAMP_MAX) ? CLAMP_MAX : csr.loop_cfg.clamp;
 
-  always_comb begin
-    unique case (op_q)
-      LOOP_LOAD:   last_step = LD_SELECT;
-      LOOP_SWITCH: last_step = SW_SELECT;
-      default:     last_step = UPD_SELECT;
-    endcase
-  end
+  assign last_step = (op_q == LOOP_LOAD) ? LD_SELECT : UPD_SELECT;
 
   assign select = busy_q && (step_q == last_step);
 
@@ -229,7 +172,6 @@ module dnd_loop_filter (
       busy_q          <= 1'b0;
       step_q          <= '0;
       op_q            <= LOOP_UPDATE;
-      track_q         <= 1'b0;
       integ_q         <= '0;
       loop.resp_valid <= 1'b0;
     end else begin
@@ -237,8 +179,7 @@ module dnd_loop_filter (
       if (!busy_q) begin
         if (loop.req_valid) begin
           busy_q <= 1'b1;
-          op_q   <= (loop.req_op == LOOP_LOAD || loop.req_op == LOOP_SWITCH) ?
-              loop.req_op : LOOP_UPDATE;
+          op_q   <= (loop.req_op == LOOP_LOAD) ? LOOP_LOAD : LOOP_UPDATE;
           step_q <= STEP_FIRST;
         end
       end else if (select) begin
@@ -250,29 +191,37 @@ module dnd_loop_filter (
                                                    (hit_lo && negative_q))) begin
           integ_q <= integ_q;
         end
-        if (op_q != LOOP_LOAD) begin
-          track_q <= track_req_q;
-        end
       end else begin
         step_q <= step_q + 1'b1;
       end
     end
   end
 
-  // Request capture
+  // Request capture. A switch takes the sign of the last input and a zero Ki, so its dI is 0.
   always_ff @(posedge clk) begin
     if (!busy_q && loop.req_valid) begin
-      track_req_q <= loop.req_track;
       load_q      <= loop.req_load;
       clamp_q     <= clamp_limited;
       prop_gain_q <= kp_request;
       if (loop.req_op == LOOP_SWITCH) begin
-        negative_q   <= smooth_negative_q;
-        first_gain_q <= kp_current;
+        negative_q   <= input_q[U_W-1];
+        integ_gain_q <= '0;
       end else begin
-        input_q      <= loop.req_u;
         negative_q   <= loop.req_u[U_W-1];
-        first_gain_q <= ki_request;
+        integ_gain_q <= ki_request;
+      end
+    end
+  end
+
+  // Last input, 0 after reset and after a load
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      input_q <= '0;
+    end else if (!busy_q && loop.req_valid) begin
+      if (loop.req_op == LOOP_LOAD) begin
+        input_q <= '0;
+      end else if (loop.req_op != LOOP_SWITCH) begin
+        input_q <= loop.req_u;
       end
     end
   end
@@ -290,14 +239,12 @@ module dnd_loop_filter (
   assign digit_sum = {1'b0, negative_q ? ~digit_in : digit_in} +
       (DIGIT_W + 1)'((step_q == STEP_FIRST) ? negative_q : mag_carry_q);
 
-  // Multiplier issue, first product then P
+  // Multiplier issue, Ki product then P
   always_comb begin
     issue_valid  = 1'b0;
     issue_second = 1'b0;
     issue_digit  = '0;
-    if (!busy_q) begin
-      issue_valid = loop.req_valid && (loop.req_op == LOOP_SWITCH);
-    end else if (op_q == LOOP_UPDATE) begin
+    if (busy_q && op_q == LOOP_UPDATE) begin
       if (step_q >= STEP_FIRST && step_q < UPD_KP_ISSUE) begin
         issue_valid = 1'b1;
         issue_digit = DIGIT_IDX_W'(step_q - STEP_FIRST);
@@ -306,38 +253,21 @@ module dnd_loop_filter (
         issue_second = 1'b1;
         issue_digit  = DIGIT_IDX_W'(step_q - UPD_KP_ISSUE);
       end
-    end else if (op_q == LOOP_SWITCH) begin
-      if (step_q < SW_NEW_ISSUE) begin
-        issue_valid = 1'b1;
-        issue_digit = DIGIT_IDX_W'(step_q);
-      end else if (step_q < SW_BASE_LO) begin
-        issue_valid  = 1'b1;
-        issue_second = 1'b1;
-        issue_digit  = DIGIT_IDX_W'(step_q - SW_NEW_ISSUE);
-      end
     end
   end
 
   always_comb begin
     unique case (issue_digit)
-      DIGIT_IDX_W'(0):
-      issue_mag = (op_q == LOOP_SWITCH) ? smooth_mag_q[0*DIGIT_W+:DIGIT_W] : mag_q[0];
-      DIGIT_IDX_W'(1):
-      issue_mag = (op_q == LOOP_SWITCH) ? smooth_mag_q[1*DIGIT_W+:DIGIT_W] : mag_q[1];
-      DIGIT_IDX_W'(2):
-      issue_mag = (op_q == LOOP_SWITCH) ? smooth_mag_q[2*DIGIT_W+:DIGIT_W] : mag_q[2];
-      default: issue_mag = '0;
+      DIGIT_IDX_W'(0): issue_mag = mag_q[0];
+      DIGIT_IDX_W'(1): issue_mag = mag_q[1];
+      DIGIT_IDX_W'(2): issue_mag = mag_q[2];
+      default:         issue_mag = '0;
     endcase
   end
 
   always_ff @(posedge clk) begin
-    if (!busy_q) begin
-      mul_a_q <= kp_current.mant;
-      mul_b_q <= smooth_mag_q[DIGIT_W-1:0];
-    end else begin
-      mul_a_q <= issue_second ? prop_gain_q.mant : first_gain_q.mant;
-      mul_b_q <= (op_q == LOOP_UPDATE && !issue_second) ? digit_sum[DIGIT_W-1:0] : issue_mag;
-    end
+    mul_a_q     <= issue_second ? prop_gain_q.mant : integ_gain_q.mant;
+    mul_b_q     <= issue_second ? issue_mag : digit_sum[DIGIT_W-1:0];
     mag_carry_q <= digit_sum[DIGIT_W];
     product_q   <= mul_a_q * mul_b_q;
   end
@@ -374,66 +304,6 @@ module dnd_loop_filter (
     end
   end
 
-  // Smoothed input, u - ū, then ū + ((u - ū) >>> 4), then |ū|, each in two segments
-  assign diff_lo_sum = {1'b0, input_q[HALF_W-1:0]} + {1'b0, ~smooth_q[HALF_W-1:0]} +
-      (HALF_W + 1)'(1);
-  assign diff_hi_sum = {input_q[U_W-1], input_q[U_W-1:HALF_W]} +
-      ~{smooth_q[U_W-1], smooth_q[U_W-1:HALF_W]} + DIFF_TOP_W'(diff_carry_q);
-  assign smooth_step = {{(SMOOTH_SHIFT - 1) {diff_q[DIFF_W-1]}}, diff_q[DIFF_W-1:SMOOTH_SHIFT]};
-  assign smooth_lo_sum = {1'b0, smooth_q[HALF_W-1:0]} + {1'b0, smooth_step[HALF_W-1:0]};
-  assign smooth_hi_sum = smooth_q[U_W-1:HALF_W] + smooth_step[U_W-1:HALF_W] +
-      U_TOP_W'(smooth_carry_q);
-  assign smooth_sign = smooth_q[U_W-1];
-  assign smooth_mag_lo_sum = {1'b0, smooth_sign ? ~smooth_q[HALF_W-1:0] : smooth_q[HALF_W-1:0]} +
-      (HALF_W + 1)'(smooth_sign);
-  assign smooth_mag_hi_sum = (smooth_sign ? ~smooth_q[U_W-1:HALF_W] : smooth_q[U_W-1:HALF_W]) +
-      U_TOP_W'(smooth_mag_carry_q);
-
-  always_ff @(posedge clk) begin
-    if (busy_q && op_q == LOOP_UPDATE) begin
-      if (step_q == UPD_DIFF_LO) begin
-        diff_q[HALF_W-1:0] <= diff_lo_sum[HALF_W-1:0];
-        diff_carry_q <= diff_lo_sum[HALF_W];
-      end
-      if (step_q == UPD_DIFF_HI) begin
-        diff_q[DIFF_W-1:HALF_W] <= diff_hi_sum;
-      end
-      if (step_q == UPD_SMOOTH_LO) begin
-        smooth_carry_q <= smooth_lo_sum[HALF_W];
-      end
-      if (step_q == UPD_SMOOTH_MAG_LO) begin
-        smooth_mag_carry_q <= smooth_mag_lo_sum[HALF_W];
-      end
-    end
-  end
-
-  // ū is written in place, the low segment one step ahead of the high one
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      smooth_q          <= '0;
-      smooth_mag_q      <= '0;
-      smooth_negative_q <= 1'b0;
-    end else if (select && op_q == LOOP_LOAD) begin
-      smooth_q          <= '0;
-      smooth_mag_q      <= '0;
-      smooth_negative_q <= 1'b0;
-    end else if (busy_q && op_q == LOOP_UPDATE) begin
-      if (step_q == UPD_SMOOTH_LO) begin
-        smooth_q[HALF_W-1:0] <= smooth_lo_sum[HALF_W-1:0];
-      end
-      if (step_q == UPD_SMOOTH_HI) begin
-        smooth_q[U_W-1:HALF_W] <= smooth_hi_sum;
-      end
-      if (step_q == UPD_SMOOTH_MAG_LO) begin
-        smooth_mag_q[HALF_W-1:0] <= smooth_mag_lo_sum[HALF_W-1:0];
-        smooth_negative_q <= smooth_sign;
-      end
-      if (step_q == UPD_SMOOTH_MAG_HI) begin
-        smooth_mag_q[U_W-1:HALF_W] <= smooth_mag_hi_sum;
-      end
-    end
-  end
-
   // Product assembly
   assign prod_lo_sum = {1'b0, prod_lo_q} + {1'b0, product_q[DIGIT_W-1:0], DIGIT_W'(0)};
   assign prod = {prod_hi_q, prod_lo_q};
@@ -455,7 +325,7 @@ module dnd_loop_filter (
   // Shift and saturation in one step. The overflow tests look at the unshifted product
   // through masks taken from the shift amount, so they run beside the shifter.
   assign shift_integ = (op_q == LOOP_UPDATE) && !shift_second_q;
-  assign shift_amount = shift_second_q ? prop_gain_q.shift : first_gain_q.shift;
+  assign shift_amount = shift_second_q ? prop_gain_q.shift : integ_gain_q.shift;
   assign shift_low = (shift_amount >= SHIFT_W'(SEG_W)) ?
       SHIFT_SUM_W'(shift_amount - SHIFT_W'(SEG_W)) : '0;
   assign p_over = |(prod & (ALL_ONES << (SHIFT_SUM_W'(P_LIMIT_LOG2) + SHIFT_SUM_W'(shift_amount))));
@@ -489,17 +359,6 @@ module dnd_loop_filter (
   assign int_overflow = (integ_q[INTEG_W-1] == di_negative) &&
       (int_hi_sum[SEG_W-1] != integ_q[INTEG_W-1]);
 
-  // Switch integrator, (I >>> 32) + P_old - P_new
-  assign switch_subtract = (step_q == SW_ADD_PROP) || (step_q == SW_PROP_TOP);
-  assign switch_negate = negative_q ^ switch_subtract;
-  assign switch_lo_sum = {1'b0, switch_subtract ? switch_sum_q[SEG_W-1:0] : integ_q[INTEG_W-1:SEG_W]} +
-      {1'b0, switch_negate ? ~pa_mag_q[SEG_W-1:0] : pa_mag_q[SEG_W-1:0]} +
-      (SEG_W + 1)'(switch_negate);
-  assign switch_hi_sum = (switch_subtract ? switch_sum_q[SUM_W-1:SEG_W] : {TOP_W{integ_q[INTEG_W-1]}}) +
-      (switch_negate ? ~TOP_W'(pa_mag_q[P_W-1:SEG_W]) : TOP_W'(pa_mag_q[P_W-1:SEG_W])) +
-      TOP_W'(switch_carry_q);
-  assign switch_top = {switch_hi_sum, switch_sum_q[SEG_W-1]};
-
   // Load limited to the clamp
   assign load_hi = ($signed(
       load_q[INTEG_W-1:SEG_W]
@@ -521,22 +380,6 @@ module dnd_loop_filter (
               integ_new_q <= {-SEG_W'(clamp_q), SEG_W'(0)};
             end else begin
               integ_new_q <= load_q;
-            end
-          end
-        end
-        LOOP_SWITCH: begin
-          if (step_q == SW_BASE_LO || step_q == SW_ADD_PROP) begin
-            switch_sum_q[SEG_W-1:0] <= switch_lo_sum[SEG_W-1:0];
-            switch_carry_q <= switch_lo_sum[SEG_W];
-          end
-          if (step_q == SW_BASE_HI) begin
-            switch_sum_q[SUM_W-1:SEG_W] <= switch_hi_sum;
-          end
-          if (step_q == SW_PROP_TOP) begin
-            if (switch_top == '0 || switch_top == '1) begin
-              integ_new_q <= {switch_sum_q[SEG_W-1:0], integ_q[SEG_W-1:0]};
-            end else begin
-              integ_new_q <= switch_hi_sum[TOP_W-1] ? INTEG_NEG_LIMIT : INTEG_POS_LIMIT;
             end
           end
         end
@@ -568,20 +411,6 @@ module dnd_loop_filter (
             add_lo_source = ADD_INTEG;
           end
           if (step_q == LD_INTEG_TOP) begin
-            add_hi_source = ADD_INTEG;
-          end
-        end
-        LOOP_SWITCH: begin
-          if (step_q == SW_ADD_PROP) begin
-            add_lo_source = ADD_PROP;
-          end
-          if (step_q == SW_PROP_TOP) begin
-            add_hi_source = ADD_PROP;
-          end
-          if (step_q == SW_ADD_INTEG) begin
-            add_lo_source = ADD_INTEG;
-          end
-          if (step_q == SW_INTEG_TOP) begin
             add_hi_source = ADD_INTEG;
           end
         end

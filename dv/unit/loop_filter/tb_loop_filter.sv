@@ -11,7 +11,7 @@ module tb_loop_filter;
   // Request to response, in cycles
   localparam int UpdateLatency = 13;
   localparam int LoadLatency = 5;
-  localparam int SwitchLatency = 14;
+  localparam int SwitchLatency = 13;
 
   localparam longint PropLimit = 64'sd1 << 40;
   localparam longint IntegMax = 64'sh7FFF_FFFF_FFFF_FFFF;
@@ -68,8 +68,6 @@ module tb_loop_filter;
   longint ref_clamp;
   longint ref_integ;
   longint ref_u_last;
-  longint ref_smooth;
-  int ref_track;
   longint ref_freq;
   bit ref_hi;
   bit ref_lo;
@@ -77,8 +75,6 @@ module tb_loop_filter;
   function automatic void ref_reset();
     ref_integ  = 0;
     ref_u_last = 0;
-    ref_smooth = 0;
-    ref_track  = 0;
   endfunction
 
   function automatic longint prop_term(longint u, gain_t kp);
@@ -107,15 +103,6 @@ module tb_loop_filter;
     return longint'(sum);
   endfunction
 
-  // I + (P_old - P_new)·2^32, saturated to the signed 64-bit range
-  function automatic longint shift_prop_into_integ(longint integ, longint p_old, longint p_new);
-    logic signed [127:0] sum;
-    sum = 128'(integ) + (128'(p_old - p_new) <<< 32);
-    if (sum > 128'(IntegMax)) return IntegMax;
-    if (sum < 128'(IntegMin)) return IntegMin;
-    return longint'(sum);
-  endfunction
-
   function automatic void ref_limit(longint unclamped);
     ref_hi   = unclamped > FreqNom + ref_clamp;
     ref_lo   = unclamped < FreqNom - ref_clamp;
@@ -135,24 +122,16 @@ module tb_loop_filter;
         ref_limit(FreqNom + (integ_next >>> 32) + p);
         if (!((ref_hi && delta > 0) || (ref_lo && delta < 0))) ref_integ = integ_next;
         ref_u_last = u;
-        ref_smooth = ref_smooth + ((u - ref_smooth) >>> 4);
-        ref_track  = track;
       end
       LOOP_LOAD: begin
         limit = ref_clamp << 32;
         ref_integ = load > limit ? limit : load < -limit ? -limit : load;
         ref_u_last = 0;
-        ref_smooth = 0;
         ref_freq = FreqNom + (ref_integ >>> 32);
         ref_hi = load > limit;
         ref_lo = load < -limit;
       end
-      default: begin
-        p = prop_term(ref_smooth, ref_kp[track]);
-        ref_integ = shift_prop_into_integ(ref_integ, prop_term(ref_smooth, ref_kp[ref_track]), p);
-        ref_limit(FreqNom + (ref_integ >>> 32) + p);
-        ref_track = track;
-      end
+      default: ref_limit(FreqNom + (ref_integ >>> 32) + prop_term(ref_u_last, ref_kp[track]));
     endcase
   endfunction
 
@@ -194,6 +173,9 @@ module tb_loop_filter;
     repeat (2) @(posedge clk);
   endtask
 
+  // Latencies seen by the latency run, by operation
+  bit latency_seen[int][int];
+
   // One request, checked against the reference model
   task automatic request(int op, int track, longint u, longint load);
     int   waited;
@@ -217,7 +199,10 @@ module tb_loop_filter;
     end
     known = ^{loop_if.resp_freq, loop_if.resp_integ, loop_if.resp_clamp_hi, loop_if.resp_clamp_lo};
     if (known === 1'bx) compare("response known", 1, 0);
-    if (test == "latency") compare("latency", expected_latency(op), waited);
+    if (test == "latency") begin
+      compare("latency", expected_latency(op), waited);
+      latency_seen[op][waited] = 1'b1;
+    end
 
     ref_request(op, track, u, load);
     compare("reference freq", ref_freq, longint'(loop_if.resp_freq));
@@ -226,32 +211,27 @@ module tb_loop_filter;
     compare("reference clamp_lo", longint'(ref_lo), longint'(loop_if.resp_clamp_lo));
   endtask
 
-  // Switches that change the set, by new set, sign of ū and F on the clamp
+  // Switches by new set, sign of the last input and F on the clamp
   int hold_seen [2][2][2];
-  int late_seen;
+  int zero_seen;
 
-  // A switch moves I by P_old - P_new of ū. We work the move out here as well, and count the
-  // switches where that of u_last would have differed.
+  // A switch keeps I and forms F from P of the last input with the new Kp. We work F out
+  // here from the previous response as well. req_u carries a value the switch must ignore.
   task automatic hold_switch(int track);
     longint integ_before;
-    longint p_old;
-    longint p_new;
-    longint moved;
-    int from;
+    longint unclamped;
+    longint expected_freq;
     integ_before = longint'(loop_if.resp_integ);
-    from = ref_track;
-    p_old = prop_term(ref_smooth, ref_kp[from]);
-    p_new = prop_term(ref_smooth, ref_kp[track]);
-    moved = shift_prop_into_integ(integ_before, p_old, p_new);
-    request(LOOP_SWITCH, track, 0, 0);
-    compare("integ moved by the step of the smoothed input", moved, longint'(loop_if.resp_integ));
-    if (from != track && ref_smooth != 0) begin
-      hold_seen[track][ref_smooth<0][ref_hi||ref_lo]++;
-    end
-    if (moved != shift_prop_into_integ(
-            integ_before, prop_term(ref_u_last, ref_kp[from]), prop_term(ref_u_last, ref_kp[track])
-        )) begin
-      late_seen++;
+    unclamped = FreqNom + (integ_before >>> 32) + prop_term(ref_u_last, ref_kp[track]);
+    expected_freq = unclamped > FreqNom + ref_clamp ? FreqNom + ref_clamp :
+        unclamped < FreqNom - ref_clamp ? FreqNom - ref_clamp : unclamped;
+    request(LOOP_SWITCH, track, -1234 * Ns - 1, 0);
+    compare("integ kept by the switch", integ_before, longint'(loop_if.resp_integ));
+    compare("switch freq from the last input", expected_freq, longint'(loop_if.resp_freq));
+    if (ref_u_last != 0) begin
+      hold_seen[track][ref_u_last<0][ref_hi||ref_lo]++;
+    end else if ((integ_before >>> 32) != 0) begin
+      zero_seen++;
     end
   endtask
 
@@ -271,22 +251,22 @@ module tb_loop_filter;
     kp_trk = to_gain(16'h3000, 20);
     ki_trk = to_gain(16'h8000, 34);
     hold_seen = '{default: 0};
-    late_seen = 0;
+    zero_seen = 0;
     apply_reset();
     configure(kp_acq, ki_acq, kp_trk, ki_trk, ClampMax);
     hold_switch(1);
     hold_switch(0);
 
-    // Four updates at 300 ns bring ū to 68 ns, and a fifth one 8 ns late moves it by 15 ns
-    // to 83 ns. P of 83 ns is about 4.1·10^6 with the ACQUIRE Kp and 64,000 with the TRACK
-    // Kp. F keeps its value over a switch, so the three levels of I keep F off the clamp, on
-    // it with either set, and on it only after updates with the ACQUIRE set.
+    // P of 308 ns is about 1.5·10^7 with the ACQUIRE Kp and 2.4·10^5 with the TRACK Kp, so
+    // the three levels of I keep F off the clamp, on it with either set, and on it with the
+    // ACQUIRE set only. The update of -7 ns gives the last input the other sign.
     level = '{1000, ClampMax - 1000, ClampMax - 1_000_000};
     for (int negative = 0; negative < 2; negative++) begin
       sign = negative ? -1 : 1;
       foreach (level[i]) begin
         for (int start = 0; start < 2; start++) begin
           request(LOOP_LOAD, 0, 0, sign * ((level[i] << 32) | fraction));
+          hold_switch(1 - start);
           repeat (4) request(LOOP_UPDATE, start, sign * 300 * Ns, 0);
           request(LOOP_UPDATE, start, sign * 308 * Ns, 0);
           hold_switch(1 - start);
@@ -308,24 +288,28 @@ module tb_loop_filter;
     configure(kp_acq, ki_acq, kp_trk, ki_trk, ClampMax);
     hold_switch(0);
 
-    // P saturated at 2^40 with one set and 0 with the other, so I saturates
+    // P saturated at 2^40 with one set and 0 with the other, the last input at both ends of
+    // its range, and I saturated by the update before
     configure(to_gain(16'hFFFF, 0), ki_acq, to_gain(0, 0), ki_trk, ClampMax);
     request(LOOP_LOAD, 0, 0, (64'sd5 << 32) | fraction);
-    request(LOOP_UPDATE, 0, -(64'sd1 << 30), 0);
+    request(LOOP_UPDATE, 0, -(64'sd1 << 47), 0);
     hold_switch(1);
     hold_switch(0);
-    request(LOOP_UPDATE, 0, 64'sd1 << 34, 0);
+    request(LOOP_UPDATE, 0, (64'sd1 << 47) - 1, 0);
     hold_switch(1);
     hold_switch(0);
+    request(LOOP_UPDATE, 1, -(64'sd1 << 30), 0);
+    hold_switch(0);
+    hold_switch(1);
 
     foreach (hold_seen[track, negative, clamped]) begin
       if (hold_seen[track][negative][clamped] == 0) begin
-        $display("switch_hold: no switch to set %0d with smoothed input %s and F %s the clamp",
-                 track, negative ? "< 0" : "> 0", clamped ? "on" : "off");
+        $display("switch_hold: no switch to set %0d with last input %s and F %s the clamp", track,
+                 negative ? "< 0" : "> 0", clamped ? "on" : "off");
         compare("switch_hold case seen", 1, 0);
       end
     end
-    if (late_seen == 0) compare("switch_hold switch where u_last and ū differ", 1, 0);
+    if (zero_seen == 0) compare("switch_hold switch after a load with I off zero", 1, 0);
   endtask
 
   initial begin
@@ -340,6 +324,7 @@ module tb_loop_filter;
     longint u;
     longint load;
     longint args[9];
+    loop_op_e operation;
 
     if (!$value$plusargs("test=%s", test)) test = "all";
     loop_if.req_valid = 1'b0;
@@ -424,6 +409,13 @@ module tb_loop_filter;
     $fclose(fd);
 
     if (test inside {"switch_hold", "all", "latency"}) switch_hold();
+
+    if (test == "latency") begin
+      foreach (latency_seen[op, waited]) begin
+        operation = loop_op_e'(op);
+        $display("latency: %s answered in %0d cycles", operation.name(), waited);
+      end
+    end
 
     $display("loop filter: test %s, %0d checks, %0d mismatches", test, checks, errors);
     if (errors == 0 && checks > 0) begin

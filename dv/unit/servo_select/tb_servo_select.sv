@@ -9,7 +9,7 @@ module tb_servo_select #(
   localparam longint HALF_RAW = 8 * SEC_RAW;
   localparam longint NS_RAW = 65_536;
   localparam int UPDATE_LATENCY = 13;
-  localparam int SWITCH_LATENCY = 14;
+  localparam int SWITCH_LATENCY = 13;
   localparam int LOAD_LATENCY = 5;
   localparam int BUS_DELAY = 6;
   localparam int WATCHDOG = 200_000;
