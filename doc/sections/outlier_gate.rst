@@ -43,7 +43,7 @@ sample beyond thr moves m by at most thr / 2 and d to at most d + (2·thr - d) /
 message delayed by microseconds neither counts in o nor opens the threshold for the next
 one: with the reset settings and on-time samples (d near 4 ns, thr at the 20 ns floor)
 one delayed message raises thr to about 52 ns, two in a row to about 143 ns and three
-in a row to about 393 ns, so up to three messages delayed by 300 ns or more, in a row or
+in a row to about 370 to 390 ns, so up to three messages delayed by 300 ns or more, in a row or
 apart, stay out of o, and a fourth in a row can count. A steady offset beyond thr, such
 as the on-time samples after a first sample that was itself delayed, still raises thr by
 up to 2.75 times per sample until m reaches it, and a drift too fast for that at a low

@@ -6,6 +6,7 @@ bind dnd_outlier_gate dnd_outlier_gate_chk #(
     .rst           (rst),
     .req_valid     (gate.req_valid),
     .req_op        (gate.req_op),
+    .req_port      (gate.req_port),
     .resp_valid    (gate.resp_valid),
     .resp_accept   (gate.resp_accept),
     .resp_live     (gate.resp_live),
@@ -14,6 +15,9 @@ bind dnd_outlier_gate dnd_outlier_gate_chk #(
     .warm_rec      (warm_rec),
     .count_rec     (count_rec),
     .mean_rec      (mean_rec),
+    .median_rec    (median_rec),
+    .dev_rec       (dev_rec),
+    .gate_cfg      (csr.gate_cfg),
     .mean_port     (gate.mean_port),
     .mean          (gate.mean)
 );

@@ -6,6 +6,7 @@ module dnd_outlier_gate_chk #(
     input logic rst,
     input logic req_valid,
     input dnd_pkg::gate_op_e req_op,
+    input logic [dnd_pkg::PORT_W-1:0] req_port,
     input logic resp_valid,
     input logic resp_accept,
     input logic resp_live,
@@ -14,6 +15,9 @@ module dnd_outlier_gate_chk #(
     input logic [7:0] warm_rec[NUM_PORTS],
     input logic [4:0] count_rec[NUM_PORTS],
     input logic signed [dnd_pkg::OFS_W-1:0] mean_rec[NUM_PORTS],
+    input logic signed [dnd_pkg::OFS_W-1:0] median_rec[NUM_PORTS],
+    input logic [dnd_pkg::DIST_W-1:0] dev_rec[NUM_PORTS],
+    input dnd_pkg::gate_cfg_t gate_cfg,
     input logic [dnd_pkg::PORT_W-1:0] mean_port,
     input logic signed [dnd_pkg::OFS_W-1:0] mean
 );
@@ -26,6 +30,9 @@ module dnd_outlier_gate_chk #(
   localparam logic [3:0] RUN_MAX = 4'd14;
   localparam logic [4:0] COUNT_MAX = 5'd31;
   localparam int PORT_INDEX_W = $clog2(NUM_PORTS);
+  localparam longint DIST_MAX = 64'hFFFF_FFFF;
+  localparam longint OFS_SPAN = 64'd16_000_000_000 << dnd_pkg::OFS_FRAC_W;
+  localparam longint OFS_HALF = OFS_SPAN / 2;
 
   logic outstanding;
 
@@ -87,7 +94,72 @@ module dnd_outlier_gate_chk #(
         (count_rec[port] == '0 && warm_rec[port] == 8'd1));
   end
 
+  // Warm-up pull. With one request outstanding, the record at a request is the one before
+  // its sample and the record at the response the one after it. The bound is checked only
+  // when the configuration stayed the same over the sample.
+  logic sample_pending;
+  logic [PORT_INDEX_W-1:0] sample_port;
+  logic sample_warm;
+  logic signed [dnd_pkg::OFS_W-1:0] median_before;
+  logic [dnd_pkg::DIST_W-1:0] dev_before;
+  dnd_pkg::gate_cfg_t cfg_before;
+  longint thr_before;
+  longint limit_before;
+  longint median_move;
+
+  function automatic longint wrap(longint x);
+    longint res = x;
+    if (res >= OFS_HALF) res -= OFS_SPAN;
+    else if (res < -OFS_HALF) res += OFS_SPAN;
+    return res;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sample_pending <= 1'b0;
+    end else if (req_valid) begin
+      sample_pending <= req_op == GATE_SAMPLE;
+    end else if (resp_valid) begin
+      sample_pending <= 1'b0;
+    end
+    if (req_valid) begin
+      sample_port <= req_port[PORT_INDEX_W-1:0];
+      sample_warm <= warm_rec[req_port[PORT_INDEX_W-1:0]] != '0 &&
+          warm_rec[req_port[PORT_INDEX_W-1:0]] < gate_cfg.warmup;
+      median_before <= median_rec[req_port[PORT_INDEX_W-1:0]];
+      dev_before <= dev_rec[req_port[PORT_INDEX_W-1:0]];
+      cfg_before <= gate_cfg;
+    end
+  end
+
+  always_comb begin
+    thr_before = (longint'(cfg_before.k) * longint'(dev_before)) >> 2;
+    if (thr_before > DIST_MAX) thr_before = DIST_MAX;
+    if (thr_before < longint'(cfg_before.floor)) thr_before = longint'(cfg_before.floor);
+    limit_before = (2 * thr_before > DIST_MAX) ? DIST_MAX : 2 * thr_before;
+    median_move  = wrap(longint'(median_rec[sample_port]) - longint'(median_before));
+  end
+
+  // A warm-up sample moves m by at most thr / 2, rounded up, and takes d to at most
+  // max(d, min(2 * thr, 2^32 - 1))
+  a_warmup_median_pull :
+  assert property (@(posedge clk) disable iff (rst)
+      resp_valid && sample_pending && sample_warm && gate_cfg == cfg_before |->
+      median_move <= (thr_before + 1) / 2 && -median_move <= (thr_before + 1) / 2);
+
+  a_warmup_dev_pull :
+  assert property (@(posedge clk) disable iff (rst)
+      resp_valid && sample_pending && sample_warm && gate_cfg == cfg_before |->
+      longint'(dev_rec[sample_port]) <= limit_before ||
+      dev_rec[sample_port] <= dev_before);
+
   // Cover points
+  c_warmup_at_limit :
+  cover property (@(posedge clk) disable iff (rst)
+      resp_valid && sample_pending && sample_warm &&
+      (median_move >= limit_before / 4 || -median_move >= limit_before / 4) &&
+      limit_before > 0);
+
   c_rejected :
   cover property (@(posedge clk) disable iff (rst) resp_valid && !resp_accept);
 

@@ -117,16 +117,17 @@ module dnd_outlier_gate #(
   logic signed [OFS_W-1:0] y4;
   logic signed [OFS_W-1:0] z4;
   logic [DIST_W-1:0] thr4;
+  logic [DIST_W-1:0] limit4;
   logic [MEAN_SHIFT_W-1:0] mean_shift4;
 
-  // Stage 5, magnitudes, the warm-up median sum and the mean step
+  // Stage 5, magnitudes, the limited warm-up pull and the mean step
   logic signed [OFS_W-1:0] mean_step5;
   logic [DIST_W-1:0] a5;
   logic [DIST_W-1:0] b5;
   logic b_far5;
   logic r_neg5;
-  logic [LO_SUM_W-1:0] wm_lo5;
-  logic signed [WIDE_HI_W-1:0] wm_hi5;
+  logic signed [OFS_W-1:0] r_limited5;
+  logic [DIST_W-1:0] a_limited5;
   logic [DIST_W-1:0] thr5;
 
   // Stage 6, compares
@@ -136,7 +137,7 @@ module dnd_outlier_gate #(
   logic a_gt_d6;
   logic a_lt_d6;
   logic signed [DIFF_W-1:0] diff6;
-  logic [SEG_W-1:0] wm_lo6;
+  logic [LO_SUM_W-1:0] wm_lo6;
   logic signed [WIDE_HI_W-1:0] wm_hi6;
   logic r_neg6;
   logic [LO_SUM_W-1:0] mean_lo6;
@@ -148,7 +149,8 @@ module dnd_outlier_gate #(
   logic [DIST_W:0] dev_up7;
   logic [DIST_W-1:0] dev_down7;
   logic signed [DNEXT_W-1:0] dev_warm7;
-  logic signed [OFS_W-1:0] wm7;
+  logic [SEG_W-1:0] wm_lo7;
+  logic signed [WIDE_HI_W-1:0] wm_hi7;
   logic reject7;
   logic join7;
   logic a_gt_d7;
@@ -196,6 +198,10 @@ module dnd_outlier_gate #(
   logic [COUNT_W-1:0] count_pipe[STAGE_DIFF:STAGE_STEP_HIGH];
   logic signed [OFS_W-1:0] mean_pipe[STAGE_DIFF:STAGE_MAGNITUDE];
 
+  logic kd_over_floor;
+  logic r_above;
+  logic r_below;
+  logic signed [DIST_W:0] limit_neg;
   logic signed [OFS_W-1:0] quarter_r;
   logic [DIST_W-1:0] dev_floor;
   logic [DIST_W-1:0] dev_eighth;
@@ -209,6 +215,11 @@ module dnd_outlier_gate #(
   logic is_start8;
   logic is_warmup8;
   logic mean_restart8;
+
+  // 2 * x held at 2^32 - 1
+  function automatic logic [DIST_W-1:0] twice_sat(input logic [DIST_W-1:0] x);
+    return x[DIST_W-1] ? DIST_MAX : {x[DIST_W-2:0], 1'b0};
+  endfunction
 
   assign req_index  = gate.req_port[PORT_INDEX_W-1:0];
   assign mean_index = gate.mean_port[PORT_INDEX_W-1:0];
@@ -318,15 +329,18 @@ module dnd_outlier_gate #(
     kd3   <= {kd_hi2 + PART_W'(kd_lo2[PART_W-1:HALF_W]), kd_lo2[HALF_W-1:0]};
   end
 
-  // Stage 4: wrap, threshold max(min(K*d >> 2, 2^32 - 1), floor)
+  // Stage 4: wrap, threshold max(min(K*d >> 2, 2^32 - 1), floor) and the warm-up limit
+  // min(2 * thr, 2^32 - 1)
   assign kd_scaled = (kd3[PROD_W-1:DIST_W+K_FRAC_W] != '0) ? DIST_MAX :
       kd3[DIST_W+K_FRAC_W-1:K_FRAC_W];
+  assign kd_over_floor = kd_scaled > csr.gate_cfg.floor;
 
   always_ff @(posedge clk) begin
-    x4   <= {wrap_hi(x_hi3), x_lo3};
-    y4   <= {wrap_hi(y_hi3), y_lo3};
-    z4   <= {wrap_hi(z_hi3), z_lo3};
-    thr4 <= (kd_scaled > csr.gate_cfg.floor) ? kd_scaled : csr.gate_cfg.floor;
+    x4 <= {wrap_hi(x_hi3), x_lo3};
+    y4 <= {wrap_hi(y_hi3), y_lo3};
+    z4 <= {wrap_hi(z_hi3), z_lo3};
+    thr4 <= kd_over_floor ? kd_scaled : csr.gate_cfg.floor;
+    limit4 <= kd_over_floor ? twice_sat(kd_scaled) : twice_sat(csr.gate_cfg.floor);
   end
 
   // Stage 4: mean shift g = min(floor(log2(c + 1)), 5)
@@ -346,23 +360,32 @@ module dnd_outlier_gate #(
     end
   end
 
-  // Stage 5: magnitudes, warm-up median m + (r >>> 2)
-  assign quarter_r = x4 >>> WARM_SHIFT;
+  // Stage 5: magnitudes, warm-up r and a limited to [-l, l]
+  assign r_above   = !x4[OFS_W-1] && (x4[OFS_W-1:DIST_W] != '0 || x4[DIST_W-1:0] > limit4);
+  assign r_below   = x4[OFS_W-1] && (x4[OFS_W-1:DIST_W] != '1 || x4[DIST_W-1:0] <= ~limit4);
+  assign limit_neg = -$signed({1'b0, limit4});
 
   always_ff @(posedge clk) begin
     a5 <= abs_sat(x4);
     b5 <= abs_sat(y4);
     b_far5 <= beyond_dist(y4);
     r_neg5 <= x4[OFS_W-1];
-    wm_lo5 <= LO_SUM_W'(median_pipe[STAGE_WRAP][SEG_W-1:0]) + LO_SUM_W'(quarter_r[SEG_W-1:0]);
-    wm_hi5 <= hi_ext(median_pipe[STAGE_WRAP]) + hi_ext(quarter_r);
+    if (r_above) begin
+      r_limited5 <= OFS_W'(limit4);
+    end else if (r_below) begin
+      r_limited5 <= OFS_W'(limit_neg);
+    end else begin
+      r_limited5 <= x4;
+    end
+    a_limited5 <= (r_above || r_below) ? limit4 : abs_sat(x4);
     thr5 <= thr4;
     mean_step5 <= z4 >>> mean_shift4;
   end
 
-  // Stage 6: judge, median step s = min(a, max(d >> 3, 1))
+  // Stage 6: judge, median step s = min(a, max(d >> 3, 1)), warm-up m + (r_l >>> 2)
   assign dev_eighth = dev_pipe[STAGE_MAGNITUDE] >> MED_SHIFT;
   assign dev_floor  = (dev_eighth == '0) ? DIST_ONE : dev_eighth;
+  assign quarter_r  = r_limited5 >>> WARM_SHIFT;
 
   always_ff @(posedge clk) begin
     reject6 <= a5 > thr5;
@@ -370,9 +393,9 @@ module dnd_outlier_gate #(
     step6   <= (a5 < dev_floor) ? a5 : dev_floor;
     a_gt_d6 <= a5 > dev_pipe[STAGE_MAGNITUDE];
     a_lt_d6 <= a5 < dev_pipe[STAGE_MAGNITUDE];
-    diff6   <= DIFF_W'(a5) - DIFF_W'(dev_pipe[STAGE_MAGNITUDE]);
-    wm_lo6  <= wm_lo5[SEG_W-1:0];
-    wm_hi6  <= wm_hi5 + WIDE_HI_W'(wm_lo5[SEG_W]);
+    diff6   <= DIFF_W'(a_limited5) - DIFF_W'(dev_pipe[STAGE_MAGNITUDE]);
+    wm_lo6  <= LO_SUM_W'(median_pipe[STAGE_MAGNITUDE][SEG_W-1:0]) + LO_SUM_W'(quarter_r[SEG_W-1:0]);
+    wm_hi6  <= hi_ext(median_pipe[STAGE_MAGNITUDE]) + hi_ext(quarter_r);
     r_neg6  <= r_neg5;
   end
 
@@ -389,7 +412,7 @@ module dnd_outlier_gate #(
     mean8 <= {wrap_hi(mean_hi7), mean_lo7};
   end
 
-  // Stage 7: median step low segment, deviation candidates
+  // Stage 7: median step low segment, deviation candidates, warm-up median carry
   assign dev_sixteenth = dev_pipe[STAGE_JUDGE] >> DEV_SHIFT;
 
   always_ff @(posedge clk) begin
@@ -404,7 +427,8 @@ module dnd_outlier_gate #(
         (DIST_W + 1)'((dev_sixteenth == '0) ? DIST_ONE : dev_sixteenth);
     dev_down7 <= dev_pipe[STAGE_JUDGE] - dev_sixteenth;
     dev_warm7 <= DNEXT_W'(dev_pipe[STAGE_JUDGE]) + DNEXT_W'(diff6 >>> WARM_SHIFT);
-    wm7 <= {wrap_hi(wm_hi6), wm_lo6};
+    wm_lo7 <= wm_lo6[SEG_W-1:0];
+    wm_hi7 <= wm_hi6 + WIDE_HI_W'(wm_lo6[SEG_W]);
     reject7 <= reject6;
     join7 <= join6;
     a_gt_d7 <= a_gt_d6;
@@ -412,7 +436,8 @@ module dnd_outlier_gate #(
     r_neg7 <= r_neg6;
   end
 
-  // Stage 8: median step high segment, deviation held in [1, 2^32 - 1]
+  // Stage 8: median step high segment, deviation held in [1, 2^32 - 1], warm-up median
+  // wrap
   always_ff @(posedge clk) begin
     ms_lo8 <= ms_lo7[SEG_W-1:0];
     if (r_neg7) begin
@@ -434,7 +459,7 @@ module dnd_outlier_gate #(
     end else begin
       dev_warm8 <= dev_warm7[DIST_W-1:0];
     end
-    wm8 <= wm7;
+    wm8 <= {wrap_hi(wm_hi7), wm_lo7};
     reject8 <= reject7;
     join8 <= join7;
   end

@@ -1,5 +1,5 @@
-// Outlier gate unit bench: the model's vector file and the delayed-message runs, checked
-// against a tracker model of its own
+// Outlier gate unit bench: the model's vector file, the delayed-message runs and the
+// warm-up limit edges, checked against a tracker model of its own
 module tb_outlier_gate #(
     parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
 );
@@ -202,6 +202,7 @@ module tb_outlier_gate #(
     longint a = min_value(abs_value(r), DistMax);
     longint dev = ref_dev[port];
     longint thr = max_value(min_value((cfg_k * dev) >> 2, DistMax), cfg_floor);
+    longint limit = min_value(2 * thr, DistMax);
     longint step;
     bit start = ref_warm[port] == 0;
     int shift;
@@ -216,8 +217,8 @@ module tb_outlier_gate #(
       ref_miss[port] = 1'b0;
       ref_known[port] = 1'b1;
     end else if (ref_warm[port] < cfg_warmup) begin
-      ref_median[port] = wrap(ref_median[port] + (r >>> 2));
-      dev = dev + ((a - dev) >>> 2);
+      ref_median[port] = wrap(ref_median[port] + (max_value(-limit, min_value(r, limit)) >>> 2));
+      dev = dev + ((min_value(a, limit) - dev) >>> 2);
       ref_run[port] = 0;
       ref_miss[port] = 1'b0;
     end else begin
@@ -290,6 +291,9 @@ module tb_outlier_gate #(
     if (dut.median_rec[port] !== ref_median[port]) begin
       mismatch($sformatf("median of port %0d", port), ref_median[port], dut.median_rec[port]);
     end
+    if (dut.dev_rec[port] !== ref_dev[port]) begin
+      mismatch($sformatf("deviation of port %0d", port), ref_dev[port], dut.dev_rec[port]);
+    end
     read_mean(port, mean);
     if (mean !== ref_mean[port]) begin
       mismatch($sformatf("mean of port %0d", port), ref_mean[port], mean);
@@ -297,10 +301,13 @@ module tb_outlier_gate #(
     checks++;
   endtask
 
-  // One message 3 us late at sample number late_at of a restarted record. The mean must
-  // stay within MeanTolerance of the on-time value from sample number from_sample on.
-  task automatic delayed_run(input int port, input int late_at, input int from_sample);
+  // late_count messages 3 us off, either way, in a row from sample number late_at of a
+  // restarted record. The mean must stay within MeanTolerance of the on-time value from
+  // sample number from_sample on.
+  task automatic delayed_run(input int port, input int late_at, input int late_count,
+                             input int from_sample);
     longint centre = wrap(longint'({$urandom(), $urandom()}));
+    longint delay = ($urandom_range(0, 1) == 0) ? Delay : -Delay;
     longint mean;
     longint distance;
     longint worst = 0;
@@ -318,8 +325,8 @@ module tb_outlier_gate #(
 
     for (int n = 1; n <= DelayedRunSamples; n++) begin
       longint e = wrap(centre + longint'($urandom_range(0, 2 * Jitter)) - Jitter);
-      if (n == late_at) e = wrap(e - Delay);
-      place = $sformatf("port %0d, late at %0d, sample %0d", port, late_at, n);
+      if (n >= late_at && n < late_at + late_count) e = wrap(e - delay);
+      place = $sformatf("port %0d, %0d late from %0d, sample %0d", port, late_count, late_at, n);
       checked_sample(port, e, mean);
       distance = abs_value(wrap(mean - centre));
       if (n >= from_sample) begin
@@ -329,34 +336,73 @@ module tb_outlier_gate #(
         end
       end
     end
-    $display(
-        "late sample %0d on port %0d: mean at most %0d raw from the on-time value from sample %0d on",
-        late_at, port, worst, from_sample);
+    $display("%0d late from sample %0d on port %0d: mean at most %0d raw off from sample %0d on",
+             late_count, late_at, port, worst, from_sample);
+  endtask
+
+  // Register defaults, with the given K and floor
+  task automatic program_gate(input int k, input longint floor);
+    csr_if.gate_cfg.k       <= 8'(k);
+    csr_if.gate_cfg.warmup  <= 8'(DefaultWarmup);
+    csr_if.gate_cfg.run_len <= 4'(DefaultRunLen);
+    csr_if.gate_cfg.floor   <= DIST_W'(floor);
+    csr_if.gate_cfg.run_tol <= DIST_W'(DefaultTol);
+    csr_if.gate_cfg.d_init  <= DIST_W'(DefaultDevInit);
+    model_config(k, DefaultWarmup, DefaultRunLen, floor, DefaultTol, DefaultDevInit);
+    repeat (2) @(posedge clk);
   endtask
 
   task automatic delayed_runs(string test);
     apply_reset();
     model_reset();
-    csr_if.gate_cfg.k       <= 8'(DefaultK);
-    csr_if.gate_cfg.warmup  <= 8'(DefaultWarmup);
-    csr_if.gate_cfg.run_len <= 4'(DefaultRunLen);
-    csr_if.gate_cfg.floor   <= DIST_W'(DefaultFloor);
-    csr_if.gate_cfg.run_tol <= DIST_W'(DefaultTol);
-    csr_if.gate_cfg.d_init  <= DIST_W'(DefaultDevInit);
-    model_config(DefaultK, DefaultWarmup, DefaultRunLen, DefaultFloor, DefaultTol, DefaultDevInit);
-    repeat (2) @(posedge clk);
+    program_gate(DefaultK, DefaultFloor);
 
-    // A late message in warm-up lies beyond thr and leaves the mean alone
+    // Up to three late messages in a row in warm-up lie beyond thr and leave the mean alone
     if (test inside {"warmup_delayed", "all", "latency"}) begin
       for (int late_at = 2; late_at <= 6; late_at++) begin
-        delayed_run(late_at % NUM_PORTS, late_at, 1);
+        delayed_run(late_at % NUM_PORTS, late_at, 1, 1);
+      end
+      for (int late_count = 2; late_count <= 3; late_count++) begin
+        delayed_run(late_count % NUM_PORTS, late_count, late_count, 1);
       end
     end
 
-    // A late first sample only holds the place. With the register defaults the next
-    // sample is beyond thr and the third is the first that counts.
+    // A late first sample only holds the place. With the register defaults thr widens to
+    // reach the on-time samples, and the seventh sample is the first that counts.
     if (test inside {"first_delayed", "all", "latency"}) begin
-      delayed_run(1, 1, 3);
+      delayed_run(1, 1, 1, 7);
+    end
+  endtask
+
+  // Warm-up samples one below, at and one beyond the limit 2 * thr, on either side of
+  // m, formed from the bench's record. The second pass gives an odd K and floor.
+  task automatic limit_edges();
+    longint mean;
+    longint limit;
+    longint offset;
+    logic   accept;
+    logic   live;
+    logic   real_step;
+
+    apply_reset();
+    model_reset();
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 0) program_gate(DefaultK, DefaultFloor);
+      else program_gate(13, DefaultFloor + 1);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        request(GATE_RESTART, port, 0, accept, live, real_step);
+        model_restart(port);
+        place = $sformatf("pass %0d, port %0d, start", pass, port);
+        checked_sample(port, wrap(longint'({$urandom(), $urandom()})), mean);
+        for (int n = 2; n < DefaultWarmup; n++) begin
+          limit = min_value(
+              2 * max_value(min_value((cfg_k * ref_dev[port]) >> 2, DistMax), cfg_floor), DistMax);
+          offset = limit + longint'((n + port) % 3) - 1;
+          if ((n + pass) % 2 == 0) offset = -offset;
+          place = $sformatf("pass %0d, port %0d, sample %0d", pass, port, n);
+          checked_sample(port, wrap(ref_median[port] + offset), mean);
+        end
+      end
     end
   endtask
 
@@ -511,6 +557,7 @@ module tb_outlier_gate #(
     $fclose(fd);
 
     if (test inside {"warmup_delayed", "first_delayed", "all", "latency"}) delayed_runs(test);
+    if (test inside {"warmup_edge", "all", "latency"}) limit_edges();
 
     $display("outlier gate: test %s, %0d requests, %0d checks, %0d mismatches", test, requests,
              checks, errors);
