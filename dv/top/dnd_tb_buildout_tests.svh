@@ -1,4 +1,4 @@
-// Build-out tests: a return with one delayed message, and repeated failovers
+// Build-out tests: delayed messages at returns and first selections, repeated failovers
 
 localparam int BUILDOUT_RATE_LOG2 = 16;
 localparam real BUILDOUT_LIMIT_PS = 4000.0;
@@ -56,7 +56,7 @@ task automatic buildout_read_pbo(output wide_t pbo);
   pbo = wide_t'(seconds) * (SECOND_UNITS >>> 24) + (wide_t'(ns[29:0]) <<< 16) + wide_t'(frac[15:0]);
 endtask
 
-// Return with a delayed message
+// Returns with delayed messages
 //
 // The n-th message after the port enters QUALIFYING is the tracker's n-th sample after its
 // restart only if no message is still on its way through the ingress and the servo when
@@ -69,7 +69,7 @@ localparam int RETURN_GUARD_MARGIN = 40;
 localparam int RETURN_SETTLE = 20;
 localparam int RETURN_SPAN = 200;
 
-task automatic return_wait_clear_phase(input int port);
+task automatic return_wait_clear_phase(input string test, input int port);
   real period = 600.0e6 / real'(longint'(1) << BUILDOUT_RATE_LOG2);
   longint at;
   longint phase;
@@ -82,15 +82,84 @@ task automatic return_wait_clear_phase(input int port);
       break;
     end
     waited++;
-    if (waited > 1200) give_up("return_delayed: arrivals never left the tick's guard band");
+    if (waited > 1200) give_up({test, ": arrivals never left the tick's guard band"});
   end
-  if (waited > 0) $display("return_delayed: waited %0d updates for the arrival phase", waited);
+  if (waited > 0) $display("%s: waited %0d updates for the arrival phase", test, waited);
 endtask
 
-task automatic return_outage(input int port, input int position, input real delay_ns,
-                             input te_stats all);
+// Messages first_position and second_position (0 for none) of the port's next
+// qualification leave late by delay_ns. Message k is planned about 256 cycles before it
+// leaves, which is well after message k - 1 has arrived even when that one was late, so
+// each delay is set up once the message before it is in.
+task automatic delay_in_qualification(input int port, input int first_position,
+                                      input int second_position, input real delay_ns,
+                                      input string what, output longint standby_count);
   real period = 600.0e6 / real'(longint'(1) << BUILDOUT_RATE_LOG2);
   real delay_cycles = delay_ns / CYCLE_NS;
+  link_cfg link = links[port];
+  int last = second_position > first_position ? second_position : first_position;
+  longint qualify_cycle;
+  longint first_count;
+  longint at;
+  longint on_time_at = 0;
+  int on_time_number = 0;
+  int delayed_before;
+  real late_cycles;
+
+  while (dut.sel.state[port] != PORT_QUALIFYING) @(negedge clk);
+  qualify_cycle = cycle;
+  first_count   = buildout_arrival_count[port];
+  check(qualify_cycle - buildout_last_arrival[port] > RETURN_GUARD_BEFORE, $sformatf(
+        "%s: a message arrived %0d cycles before QUALIFYING",
+        what,
+        qualify_cycle - buildout_last_arrival[port]
+        ));
+
+  for (int number = 1; number <= last; number++) begin
+    bit late = number == first_position || number == second_position;
+    if (late) begin
+      delayed_before = link.delayed;
+      link.delay_min_ns = delay_ns;
+      link.delay_max_ns = delay_ns;
+      link.delay_run_limit = 0;
+      link.on_time_next = 0;
+      link.delay_pct = 100.0;
+      while (link.delayed == delayed_before) @(negedge clk);
+      link.delay_pct = 0.0;
+    end
+
+    buildout_next_arrival(port, at);
+    if (number == 1) begin
+      check(at - qualify_cycle > RETURN_GUARD_AFTER, $sformatf(
+            "%s: first message %0d cycles after QUALIFYING", what, at - qualify_cycle));
+    end
+
+    // A delayed message must arrive in its place, late by the delay against the last
+    // message that left on time
+    if (late) begin
+      late_cycles = real'(at - on_time_at) - real'(number - on_time_number) * period;
+      check(
+          buildout_arrival_count[port] - first_count == number &&
+                late_cycles >= delay_cycles - 16.0 && late_cycles <= delay_cycles + 16.0,
+          $sformatf(
+          "%s: message %0d arrived %.0f cycles late",
+          what,
+          buildout_arrival_count[port] - first_count,
+          late_cycles
+          ));
+    end else begin
+      on_time_at = at;
+      on_time_number = number;
+    end
+  end
+
+  while (!(dut.sel.state[port] inside {PORT_STANDBY, PORT_SELECTED})) @(negedge clk);
+  standby_count = buildout_arrival_count[port] - first_count;
+endtask
+
+task automatic return_outage(input string test, input int port, input int first_position,
+                             input int second_position, input real delay_ns,
+                             input te_stats all);
   link_cfg link = links[port];
   bit reached;
   real before_ps;
@@ -98,16 +167,13 @@ task automatic return_outage(input int port, input int position, input real dela
   real at_settle_ps = 0.0;
   te_stats window = new(BUILDOUT_LIMIT_PS);
   real worst_early_ps = 0.0;
-  longint qualify_cycle;
-  longint first_count;
-  longint previous_at;
-  longint delayed_at;
-  real late_cycles;
   longint standby_count = -1;
-  int delayed_before;
-  string what = $sformatf("return_delayed: message %0d delayed %.0f ns", position, delay_ns);
+  string what = second_position == 0 ?
+      $sformatf("%s: message %0d delayed %.0f ns", test, first_position, delay_ns) :
+      $sformatf("%s: messages %0d and %0d delayed %.0f ns", test, first_position,
+                second_position, delay_ns);
 
-  return_wait_clear_phase(port);
+  return_wait_clear_phase(test, port);
   check(dut.csr.mode == MODE_TRACK, {what, ": not in TRACK before the outage"});
   mean_te(16, before_ps);
 
@@ -130,47 +196,9 @@ task automatic return_outage(input int port, input int position, input real dela
       end
     end
 
-    // The n-th message of the new qualification leaves late
     begin
-      while (dut.sel.state[port] != PORT_QUALIFYING) @(negedge clk);
-      qualify_cycle = cycle;
-      first_count   = buildout_arrival_count[port];
-      check(qualify_cycle - buildout_last_arrival[port] > RETURN_GUARD_BEFORE, $sformatf(
-            "%s: a message arrived %0d cycles before QUALIFYING",
-            what,
-            qualify_cycle - buildout_last_arrival[port]
-            ));
-      while (buildout_arrival_count[port] - first_count < position - 1) @(negedge clk);
-      previous_at = buildout_last_arrival[port];
-      if (position == 2) begin
-        check(previous_at - qualify_cycle > RETURN_GUARD_AFTER, $sformatf(
-              "%s: first message %0d cycles after QUALIFYING", what, previous_at - qualify_cycle));
-      end
-
-      delayed_before = link.delayed;
-      link.delay_min_ns = delay_ns;
-      link.delay_max_ns = delay_ns;
-      link.delay_run_limit = 0;
-      link.on_time_next = 0;
-      link.delay_pct = 100.0;
-      while (link.delayed == delayed_before) @(negedge clk);
-      link.delay_pct = 0.0;
-
-      // The delayed message must be the next one to arrive, late by the delay
-      buildout_next_arrival(port, delayed_at);
-      late_cycles = real'(delayed_at - previous_at) - period;
-      check(
-          buildout_arrival_count[port] - first_count == position &&
-                late_cycles >= delay_cycles - 16.0 && late_cycles <= delay_cycles + 16.0,
-          $sformatf(
-          "%s: message %0d arrived %.0f cycles late",
-          what,
-          buildout_arrival_count[port] - first_count,
-          late_cycles
-          ));
-
-      while (!(dut.sel.state[port] inside {PORT_STANDBY, PORT_SELECTED})) @(negedge clk);
-      standby_count = buildout_arrival_count[port] - first_count;
+      delay_in_qualification(port, first_position, second_position, delay_ns, what,
+                             standby_count);
       wait_state(port, PORT_SELECTED, 4, reached);
     end
   join
@@ -192,23 +220,10 @@ task automatic return_outage(input int port, input int position, input real dela
         ));
 endtask
 
-// A clean +40 ppm master returns after each holdover with one message of its new
-// qualification 3 us late, for n = 2 to 6, then the same with 300 ns
-task automatic test_return_delayed();
-  localparam int POSITIONS[5] = '{2, 3, 4, 5, 6};
-  localparam real DELAYS_NS[2] = '{3000.0, 300.0};
-  bit locked;
+// One gain set for both modes, and a hold-off of 4 updates
+task automatic buildout_program(input bit free_at_master);
   real kp;
   real ki;
-  te_stats all = new(BUILDOUT_LIMIT_PS);
-  cycle_limit = 250_000_000;
-  apply_reset(8);
-  start_master(0, START_SEC, START_NS, 40.0, 0.0, 1);
-  links[0].rate_log2 = BUILDOUT_RATE_LOG2;
-  links[0].jitter_ns = 0.0;
-  u_trace.reference  = 0;
-
-  // One gain set for both modes, and a hold-off of 4 updates
   program_rate(BUILDOUT_RATE_LOG2);
   loop_gains(BUILDOUT_RATE_LOG2, TRACK_FRACTION, TRACK_ZETA, kp, ki);
   reg_write(REG_KP_ACQ, gain_word(kp));
@@ -216,19 +231,40 @@ task automatic test_return_delayed();
   reg_write(REG_KP_TRK, gain_word(kp));
   reg_write(REG_KI_TRK, gain_word(ki));
   reg_write(REG_SEL_TIMERS, {16'd64, 16'd4});
+  if (free_at_master) program_free_word(40.0);
+endtask
+
+// One clean +40 ppm master, tracked until the holdover memory's 8,192-update window has
+// left the acquisition behind. The loop reaches TRACK while its integrator still climbs,
+// and a fit over those blocks would drift the first holdover by a few nanoseconds.
+task automatic return_start(input string test, input bit free_at_master);
+  bit locked;
+  apply_reset(8);
+  start_master(0, START_SEC, START_NS, 40.0, 0.0, 1);
+  links[0].rate_log2 = BUILDOUT_RATE_LOG2;
+  links[0].jitter_ns = 0.0;
+  u_trace.reference  = 0;
+
+  buildout_program(free_at_master);
   program_port(0, 0);
   reg_write(REG_CTRL, 1);
   buildout_watch();
   lock_on(0, locked);
-  if (!locked) give_up("return_delayed: no lock on port 0");
-
-  // Track until the holdover memory's 8,192-update window has left the acquisition
-  // behind. The loop reaches TRACK while its integrator still climbs, and a fit over those
-  // blocks would drift the first holdover by a few nanoseconds.
+  if (!locked) give_up({test, ": no lock on port 0"});
   wait_ticks(8192 + SETTLE_UPDATES);
+endtask
+
+// The master returns after each holdover with one message of its new qualification
+// 3 us late, for n = 2 to 6, then the same with 300 ns
+task automatic test_return_delayed();
+  localparam int POSITIONS[5] = '{2, 3, 4, 5, 6};
+  localparam real DELAYS_NS[2] = '{3000.0, 300.0};
+  te_stats all = new(BUILDOUT_LIMIT_PS);
+  cycle_limit = 250_000_000;
+  return_start("return_delayed", 1'b0);
 
   foreach (DELAYS_NS[d]) begin
-    foreach (POSITIONS[i]) return_outage(0, POSITIONS[i], DELAYS_NS[d], all);
+    foreach (POSITIONS[i]) return_outage("return_delayed", 0, POSITIONS[i], 0, DELAYS_NS[d], all);
   end
 
   $display("return_delayed: %0d outages, %0d of %0d updates within +/-4 ns, worst %.3f ns",
@@ -237,6 +273,185 @@ task automatic test_return_delayed();
         "return_delayed: %0d messages delayed, 10 planned", links[0].delayed));
   check(links[0].bumped == 0, $sformatf(
         "return_delayed: %0d timed messages held back by other traffic", links[0].bumped));
+  finish_test();
+endtask
+
+// Pairs of delayed messages in a qualification of eight. A warm-up that let the first
+// delayed sample widen the threshold fully would take the second one of each pair into
+// the offset mean. Pairs such as (2, 6) are left out, because there the threshold would
+// have narrowed again before the second message.
+localparam int TWO_DELAYED_PAIRS = 7;
+localparam int TWO_DELAYED_FIRST[TWO_DELAYED_PAIRS] = '{2, 2, 3, 4, 4, 5, 6};
+localparam int TWO_DELAYED_SECOND[TWO_DELAYED_PAIRS] = '{3, 5, 6, 5, 7, 6, 7};
+localparam real TWO_DELAYED_NS[2] = '{3000.0, 300.0};
+
+// The master returns after each holdover with two messages of its new qualification late
+task automatic test_return_two_delayed();
+  te_stats all = new(BUILDOUT_LIMIT_PS);
+  cycle_limit = 300_000_000;
+  return_start("return_two_delayed", 1'b1);
+
+  foreach (TWO_DELAYED_NS[d]) begin
+    for (int i = 0; i < TWO_DELAYED_PAIRS; i++) begin
+      return_outage("return_two_delayed", 0, TWO_DELAYED_FIRST[i], TWO_DELAYED_SECOND[i],
+                    TWO_DELAYED_NS[d], all);
+    end
+  end
+
+  $display(
+      "return_two_delayed: %0d outages, %0d of %0d updates within +/-4 ns, worst %.3f ns, mean %.3f ns",
+      links[0].delayed / 2, all.in_limit, all.total, all.worst / 1000.0,
+      all.sum / real'(all.total) / 1000.0);
+  check(links[0].delayed == 4 * TWO_DELAYED_PAIRS, $sformatf(
+        "return_two_delayed: %0d messages delayed, %0d planned",
+        links[0].delayed,
+        4 * TWO_DELAYED_PAIRS
+        ));
+  check(links[0].bumped == 0, $sformatf(
+        "return_two_delayed: %0d timed messages held back by other traffic", links[0].bumped));
+  finish_test();
+endtask
+
+// First selections with two delayed messages
+//
+// The port is enabled from DISABLED with the servo enabled in FREE_RUN, and the first
+// selection steps our time by the new port's offset mean. Right after that step our time
+// must be within 4 ns of the master's, the bound of the build-out tests, which holds the
+// rounding of arrivals to whole cycles. The links have no jitter and FREE_FREQ runs our
+// time at the master's rate, so neither adds to it. What the loop does between the step
+// and the time error sample is added. With the gains of the gain rule as phase per
+// update, kp = 2 zeta omega and ki = omega^2 (about 1.7% and 0.014% here), n updates with
+// inputs up to |u| move our time by at most n * (kp + n * ki) * |u|.
+localparam real FIRST_SHIFT_NS = 2.0e6;
+localparam int FIRST_ENABLE_AFTER = 1000;
+
+task automatic first_selection(input int first_position, input int second_position,
+                               input real delay_ns, input real proportional,
+                               input real integral, input te_stats all);
+  bit stepped = 1'b0;
+  longint standby_count = -1;
+  longint at;
+  longint step_sec = 0;
+  longint step_ns = 0;
+  int updates = 0;
+  real largest_u_ps = 0.0;
+  real allowance_ps;
+  real te_ps = 0.0;
+  int ticks = 0;
+  int te_before;
+  string what = $sformatf("first_two_delayed: messages %0d and %0d delayed %.0f ns",
+                          first_position, second_position, delay_ns);
+
+  // The port is enabled between two arrivals, far from both
+  buildout_next_arrival(0, at);
+  while (cycle < at + FIRST_ENABLE_AFTER) @(posedge clk);
+
+  fork
+    delay_in_qualification(0, first_position, second_position, delay_ns, what, standby_count);
+    program_port(0, 0);
+
+    // The step of the first selection, then the loop updates up to the next time error
+    begin
+      while (!dut.time_bus.step_valid && ticks < 64) begin
+        @(negedge clk);
+        if (dut.ticks.upd_tick) ticks++;
+      end
+      if (dut.time_bus.step_valid) begin
+        stepped  = 1'b1;
+        step_sec = longint'($signed(dut.time_bus.step.sec));
+        step_ns  = longint'(dut.time_bus.step.ns);
+        repeat (4) @(negedge clk);
+        te_before = u_trace.te_count;
+        while (u_trace.te_count == te_before) begin
+          if (dut.loop.req_valid && dut.loop.req_op == LOOP_UPDATE) begin
+            real u_ps = real'(longint'(dut.loop.req_u)) / TWO_16 * 1000.0;
+            updates++;
+            if (u_ps > largest_u_ps || -u_ps > largest_u_ps) begin
+              largest_u_ps = u_ps < 0.0 ? -u_ps : u_ps;
+            end
+          end
+          @(negedge clk);
+        end
+        te_ps = u_trace.te_ps;
+      end
+    end
+  join
+
+  if (!stepped) give_up({what, ": no step within 64 updates of the enable"});
+  check(standby_count == 8, $sformatf(
+        "%s: port qualified after %0d messages, QUALIFY is 8", what, standby_count));
+  check(dut.sel.state[0] == PORT_SELECTED && dut.csr.mode == MODE_ACQUIRE, $sformatf(
+        "%s: port state %s and mode %s after the step",
+        what,
+        dut.sel.state[0].name(),
+        dut.csr.mode.name()
+        ));
+
+  allowance_ps = real'(updates) * (proportional + real'(updates) * integral) * largest_u_ps;
+  all.add(te_ps);
+  $display(
+      "%s: stepped %0d s %0d ns, TE %.3f ns after %0d loop updates with |u| up to %.3f ns, limit %.3f ns",
+      what, step_sec, step_ns, te_ps / 1000.0, updates, largest_u_ps / 1000.0,
+      (BUILDOUT_LIMIT_PS + allowance_ps) / 1000.0);
+  check(te_ps <= BUILDOUT_LIMIT_PS + allowance_ps && te_ps >= -BUILDOUT_LIMIT_PS - allowance_ps,
+        $sformatf(
+        "%s: TE %.3f ns right after the step, limit +/-%.3f ns",
+        what,
+        te_ps / 1000.0,
+        (BUILDOUT_LIMIT_PS + allowance_ps) / 1000.0
+        ));
+endtask
+
+// Between selections the servo goes back to FREE_RUN, the port is disabled and the
+// master's time moves 2 ms ahead or back, so that every first selection steps
+task automatic test_first_two_delayed();
+  real phase_per_lsb = 600.0e6 / real'(longint'(1) << BUILDOUT_RATE_LOG2) / 16777216.0;
+  real kp;
+  real ki;
+  bit reached;
+  int number = 0;
+  te_stats all = new(BUILDOUT_LIMIT_PS);
+  cycle_limit = 10_000_000;
+  apply_reset(8);
+  start_master(0, START_SEC, START_NS, 40.0, 0.0, 1);
+  links[0].rate_log2 = BUILDOUT_RATE_LOG2;
+  links[0].jitter_ns = 0.0;
+  u_trace.reference  = 0;
+
+  buildout_program(1'b1);
+  loop_gains(BUILDOUT_RATE_LOG2, TRACK_FRACTION, TRACK_ZETA, kp, ki);
+  reg_write(REG_CTRL, 1);
+  buildout_watch();
+
+  foreach (TWO_DELAYED_NS[d]) begin
+    for (int i = 0; i < TWO_DELAYED_PAIRS; i++) begin
+      if (number > 0) begin
+        reg_write(REG_CTRL, 0);
+        wait_mode(MODE_FREE_RUN, 4, reached);
+        if (!reached) give_up("first_two_delayed: no FREE_RUN after the servo was disabled");
+        reg_write(port_reg(0, REG_PORT_CTRL), {8'd8, 4'd8, 4'd0, 8'(TIME_CHANNEL), 8'd0});
+        wait_state(0, PORT_DISABLED, 4, reached);
+        links[0].send = 1'b0;
+        wait_ticks(2);
+        links[0].master.step(real'(cycle), number % 2 == 1 ? FIRST_SHIFT_NS : -FIRST_SHIFT_NS);
+        links[0].send = 1'b1;
+        reg_write(REG_CTRL, 1);
+      end
+      first_selection(TWO_DELAYED_FIRST[i], TWO_DELAYED_SECOND[i], TWO_DELAYED_NS[d],
+                      kp * phase_per_lsb, ki * phase_per_lsb, all);
+      number++;
+    end
+  end
+
+  $display("first_two_delayed: %0d first selections, %0d within +/-4 ns, worst %.3f ns",
+           all.total, all.in_limit, all.worst / 1000.0);
+  check(links[0].delayed == 4 * TWO_DELAYED_PAIRS, $sformatf(
+        "first_two_delayed: %0d messages delayed, %0d planned",
+        links[0].delayed,
+        4 * TWO_DELAYED_PAIRS
+        ));
+  check(links[0].bumped == 0, $sformatf(
+        "first_two_delayed: %0d timed messages held back by other traffic", links[0].bumped));
   finish_test();
 endtask
 

@@ -252,6 +252,290 @@ task automatic test_switch_late();
   finish_test();
 endtask
 
+// Gain switches of an ordinary lock, a lock during a pull-in and a lock loss
+
+localparam real SWITCH_LIMIT_PS = 4000.0;
+localparam int STEADY_LOCKS = 8;
+localparam int STEADY_SETTLE = 8;
+localparam int STEADY_TRACK = 256;
+localparam int PULLIN_TRACK = 1000;
+localparam int UNLOCK_TRACK = 256;
+
+// Integrator on each side of every LOOP_SWITCH
+int seen_switches = 0;
+int seen_unlock_switches = 0;
+
+task automatic watch_switches();
+  longint integ = 0;
+  bit pending = 1'b0;
+  bit to_track = 1'b0;
+  forever begin
+    @(negedge clk);
+    if (dut.loop.resp_valid) begin
+      if (pending) begin
+        pending = 1'b0;
+        seen_switches++;
+        if (!to_track) seen_unlock_switches++;
+        $display("cycle %0d: switch to %s, integrator %0d before and %0d after", cycle,
+                 to_track ? "TRACK" : "ACQUIRE", integ, longint'(dut.loop.resp_integ));
+        check(longint'(dut.loop.resp_integ) == integ, $sformatf(
+              "cycle %0d: the switch to the %s gains moved the integrator from %0d to %0d",
+              cycle, to_track ? "tracking" : "acquisition", integ,
+              longint'(dut.loop.resp_integ)));
+      end
+      integ = longint'(dut.loop.resp_integ);
+    end
+    if (dut.loop.req_valid && dut.loop.req_op == LOOP_SWITCH) begin
+      pending  = 1'b1;
+      to_track = dut.loop.req_track;
+    end
+  end
+endtask
+
+task automatic switch_setup(input real master_ppm, input real jitter_ns, input longint sec,
+                            input real ns);
+  apply_reset(8);
+  fork
+    watch_servo();
+  join_none
+  start_master(0, sec, ns, master_ppm, 0.0, 1);
+  links[0].rate_log2 = FAST_RATE_LOG2;
+  links[0].jitter_ns = jitter_ns;
+  u_trace.reference = 0;
+  program_rate(FAST_RATE_LOG2);
+  program_gains(FAST_RATE_LOG2, ACQUIRE_FRACTION, TRACK_FRACTION);
+  program_port(0, 0);
+endtask
+
+// The sample of largest magnitude in a stretch of the trail
+function automatic real trail_peak(input int first, input int last);
+  real peak = 0.0;
+  for (int i = first; i < last; i++) begin
+    if ((te_trail[i] < 0.0 ? -te_trail[i] : te_trail[i]) > (peak < 0.0 ? -peak : peak)) begin
+      peak = te_trail[i];
+    end
+  end
+  return peak;
+endfunction
+
+// Selection from FREE_RUN, with the time error trail started at the selection
+task automatic switch_select(input string what);
+  bit reached;
+  reg_write(REG_CTRL, 1);
+  wait_state(0, PORT_SELECTED, 64, reached);
+  if (!reached) give_up({what, ": port 0 never selected"});
+  start_te_trail();
+  wait_mode(MODE_ACQUIRE, 4, reached);
+  if (!reached) give_up({what, ": no ACQUIRE after the selection"});
+endtask
+
+task automatic switch_release(input string what);
+  bit reached;
+  te_trail_on = 1'b0;
+  reg_write(REG_CTRL, 0);
+  wait_mode(MODE_FREE_RUN, 4, reached);
+  if (!reached) give_up({what, ": no FREE_RUN after the servo was disabled"});
+  wait_ticks(2);
+endtask
+
+// Ordinary lock
+
+// Our time moves by a random step while the servo is off, so the next selection steps
+// back by it. The nanoseconds stay 10 us clear of a whole second, so that step always
+// exceeds the step threshold.
+task automatic steady_offset(input string what);
+  longint sec = longint'($urandom_range(6)) - 3;
+  logic [31:0] ns = 32'($urandom_range(999_990_000, 10_000));
+  logic [39:0] frac = {8'($urandom), 32'($urandom)};
+  software_step_words(sec, ns, frac, what);
+endtask
+
+task automatic steady_lock(input int number, inout int failed);
+  string what = $sformatf("lock_steady lock %0d", number);
+  int steps_before = seen_bus_steps;
+  int errors_before = errors;
+  bit locked;
+  int lock_index;
+  switch_select(what);
+  wait_mode(MODE_TRACK, 64, locked);
+  if (!locked) give_up({what, ": no lock"});
+  lock_index = te_trail.size();
+  $display("%s: lock %0d updates after the selection", what, lock_index);
+  check(seen_bus_steps == steps_before + 1, $sformatf(
+        "%s: %0d steps at the selection, 1 expected", what, seen_bus_steps - steps_before));
+  check(lock_index > STEADY_SETTLE, $sformatf(
+        "%s: lock %0d updates after the selection, before the settling", what, lock_index));
+  wait_te_trail(lock_index + STEADY_TRACK);
+  te_trail_on = 1'b0;
+
+  // The selection's step is only as good as the offset mean, so the bound applies from
+  // STEADY_SETTLE updates after it
+  check_te_trail(STEADY_SETTLE, lock_index, SWITCH_LIMIT_PS, 1'b0, {what, ", ACQUIRE"});
+  check_te_trail(lock_index, lock_index + STEADY_TRACK, SWITCH_LIMIT_PS, 1'b1, $sformatf(
+                 "%s, %0d updates from the lock", what, STEADY_TRACK));
+  if (errors != errors_before) failed++;
+endtask
+
+task automatic test_lock_steady();
+  localparam real MASTER_PPM = 40.0;
+  longint sec = START_SEC + longint'($urandom_range(100_000));
+  real ns = real'($urandom_range(400_000_000)) + real'($urandom) / 4294967296.0;
+  int failed = 0;
+  cycle_limit = 40_000_000;
+  switch_setup(MASTER_PPM, 8.0, sec, ns);
+  program_free_word(MASTER_PPM);
+  for (int number = 1; number <= STEADY_LOCKS; number++) begin
+    string what = $sformatf("lock_steady lock %0d", number);
+    if (number > 1) begin
+      switch_release(what);
+      steady_offset(what);
+    end
+    steady_lock(number, failed);
+  end
+  $display("lock_steady: %0d of %0d locks left %.1f ns", failed, STEADY_LOCKS,
+           SWITCH_LIMIT_PS / 1000.0);
+  finish_test();
+endtask
+
+// Lock during a pull-in
+
+task automatic step_by(input real step_ns, input string what);
+  longint sec = longint'($floor(step_ns / dnd_tb_pkg::NS_PER_SEC));
+  real rest = step_ns - real'(sec) * dnd_tb_pkg::NS_PER_SEC;
+  longint whole = longint'($floor(rest));
+  software_step_words(sec, 32'(whole), 40'(longint'((rest - real'(whole)) * TWO_40)), what);
+endtask
+
+// Our time is stepped ahead of the master by behind_ns, below the step threshold, so the
+// selection slews from an integrator at F_nom while the master runs 40 ppm faster
+task automatic pullin_lock(input real behind_ns);
+  string what = $sformatf("lock_pullin %.0f ns", behind_ns);
+  real te_ps;
+  int steps_before;
+  int updates_before;
+  bit locked;
+  int lock_index;
+  real u_ns;
+  real peak_ps;
+  next_te(te_ps);
+  step_by(behind_ns - te_ps / 1000.0, what);
+  reg_write(REG_CNT_LOCK_GAINED, 0);
+  reg_write(REG_CNT_LOCK_LOST, 0);
+  steps_before = seen_bus_steps;
+  updates_before = seen_updates;
+  switch_select(what);
+  while (seen_updates == updates_before) @(posedge clk);
+  u_ns = real'(seen_update_u) / TWO_16;
+  $display("%s: first update after the selection with u = %.3f ns", what, u_ns);
+  check(u_ns + behind_ns < 10.0 && u_ns + behind_ns > -10.0, $sformatf(
+        "%s: the first update has u = %.3f ns", what, u_ns));
+  wait_mode(MODE_TRACK, 2000, locked);
+  if (!locked) give_up({what, ": no lock"});
+  lock_index = te_trail.size();
+  $display("%s: lock %0d updates after the selection, time error %.3f ns", what, lock_index,
+           te_trail[lock_index - 1] / 1000.0);
+  check(seen_bus_steps == steps_before, $sformatf(
+        "%s: %0d steps after the selection, none expected", what, seen_bus_steps - steps_before));
+  wait_te_trail(lock_index + PULLIN_TRACK);
+  te_trail_on = 1'b0;
+  check_te_trail(lock_index, lock_index + PULLIN_TRACK, TRACK_LIMIT_PS, 1'b1, $sformatf(
+                 "%s, %0d updates from the lock", what, PULLIN_TRACK));
+  peak_ps = trail_peak(lock_index, lock_index + PULLIN_TRACK);
+  $display("%s: peak time error %.3f ns after the lock", what, peak_ps / 1000.0);
+  expect_reg(REG_CNT_LOCK_GAINED, 1, '1, {what, ": locks gained"});
+  expect_reg(REG_CNT_LOCK_LOST, 0, '1, {what, ": locks lost"});
+  switch_release(what);
+endtask
+
+task automatic test_lock_pullin();
+  localparam real MASTER_PPM = 40.0;
+  bit reached;
+  cycle_limit = 80_000_000;
+  switch_setup(MASTER_PPM, 0.0, START_SEC, START_NS);
+  wait_state(0, PORT_STANDBY, 64, reached);
+  if (!reached) give_up("lock_pullin: port 0 never qualified");
+  pullin_lock(300.0);
+  pullin_lock(600.0);
+  pullin_lock(900.0);
+  finish_test();
+endtask
+
+// Lock loss
+
+// From a lock loss at sample unlock_index of the trail to the next lock and the tracking
+// after it. The switch may add no more than the tracking bound to the time error.
+task automatic unlock_follow(input string what, input int unlock_index);
+  real before_ps = te_trail[unlock_index - 1];
+  real peak_ps;
+  bit locked;
+  int relock_index;
+  wait_mode(MODE_TRACK, 2000, locked);
+  if (!locked) give_up({what, ": no lock after the lock loss"});
+  relock_index = te_trail.size();
+  peak_ps = trail_peak(unlock_index, relock_index);
+  $display("%s: lock lost at a time error of %.3f ns, peak %.3f ns, lock again %0d updates later",
+           what, before_ps / 1000.0, peak_ps / 1000.0, relock_index - unlock_index);
+  check((peak_ps < 0.0 ? -peak_ps : peak_ps) <=
+            (before_ps < 0.0 ? -before_ps : before_ps) + SWITCH_LIMIT_PS, $sformatf(
+        "%s: the time error went from %.3f ns to %.3f ns after the switch", what,
+        before_ps / 1000.0, peak_ps / 1000.0));
+  wait_te_trail(relock_index + UNLOCK_TRACK);
+  check_te_trail(relock_index, relock_index + UNLOCK_TRACK, TRACK_LIMIT_PS, 1'b1, $sformatf(
+                 "%s, %0d updates from the new lock", what, UNLOCK_TRACK));
+endtask
+
+task automatic test_unlock_switch();
+  localparam real MASTER_PPM = 40.0;
+  localparam real MASTER_NEW_PPM = 120.0;
+  localparam real UNLOCK_NS = 30.0;
+  localparam real MASTER_STEP_NS = -400.0;
+  longint sec = START_SEC + longint'($urandom_range(100_000));
+  real ns = real'($urandom_range(400_000_000)) + real'($urandom) / 4294967296.0;
+  bit reached;
+  int steps_before;
+  cycle_limit = 40_000_000;
+  switch_setup(MASTER_PPM, 8.0, sec, ns);
+  program_free_word(MASTER_PPM);
+
+  // The acquisition proportional term alone reaches the clamp at about 39 ns, so we lose
+  // the lock below that, where the time error still shows what the switch left in the loop
+  reg_write(REG_UNLOCK_THR, dist_of(UNLOCK_NS));
+  fork
+    watch_switches();
+  join_none
+  switch_select("unlock_switch");
+  wait_mode(MODE_TRACK, 64, reached);
+  if (!reached) give_up("unlock_switch: no first lock");
+  wait_te_trail(te_trail.size() + 64);
+
+  // Lock loss past the unlock threshold after a change of the master's frequency
+  links[0].master.set_rate(real'(cycle), MASTER_NEW_PPM, 0.0);
+  wait_mode(MODE_ACQUIRE, 400, reached);
+  if (!reached) give_up("unlock_switch: no lock loss after the frequency change");
+  unlock_follow("unlock_switch frequency", te_trail.size());
+
+  // Real step in TRACK, slewed because it is below the step threshold. A lock during a
+  // slew can peak well beyond 30 ns, so the unlock threshold is back at its reset value.
+  reg_write(REG_UNLOCK_THR, dist_of(100.0));
+  steps_before = seen_bus_steps;
+  links[0].master.step(real'(cycle), MASTER_STEP_NS);
+  wait_mode(MODE_ACQUIRE, 64, reached);
+  if (!reached) give_up("unlock_switch: no lock loss after the master's step");
+  unlock_follow("unlock_switch step", te_trail.size());
+  te_trail_on = 1'b0;
+  check(seen_bus_steps == steps_before, $sformatf(
+        "unlock_switch: %0d steps after the master's step, none expected",
+        seen_bus_steps - steps_before));
+
+  expect_reg(REG_CNT_LOCK_GAINED, 3, '1, "unlock_switch: locks gained");
+  expect_reg(REG_CNT_LOCK_LOST, 2, '1, "unlock_switch: locks lost");
+  expect_reg(REG_CNT_REAL_STEP, 1, '1, "unlock_switch: real steps");
+  check(seen_switches == 5 && seen_unlock_switches == 2, $sformatf(
+        "unlock_switch: %0d switches, %0d of them to the acquisition gains, 5 and 2 expected",
+        seen_switches, seen_unlock_switches));
+  finish_test();
+endtask
+
 // Seconds check across the 2^48 s wrap
 
 // The link sends a full-seconds message once per master second, which no run of this

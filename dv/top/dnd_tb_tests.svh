@@ -1894,8 +1894,13 @@ initial begin
     "value_hold": test_value_hold();
     "upd_range": test_upd_range();
     "return_delayed": test_return_delayed();
+    "return_two_delayed": test_return_two_delayed();
+    "first_two_delayed": test_first_two_delayed();
     "failover_repeat": test_failover_repeat();
     "switch_late": test_switch_late();
+    "lock_steady": test_lock_steady();
+    "lock_pullin": test_lock_pullin();
+    "unlock_switch": test_unlock_switch();
     "seconds_wrap": test_seconds_wrap();
     "time_wrap": test_time_wrap();
     "far_master": test_far_master();
