@@ -5,8 +5,8 @@ The plan was reviewed before any RTL was written, by reviewers who had only the
 requirements and the plan and worked concrete cases through it. A second reading of the
 plan and the requirements added rows 11 to 14, and the protocol models added row 15.
 Every row held for the plan and was fixed there. Rows 16 to 20 were found after release
-1.1 by working the requirements' scenarios through the design, and were fixed in the
-specification, the RTL and the checkers. The last column names the test that
+1.1, and rows 21 and 22 after release 1.2, by working the requirements' scenarios through
+the design, and were fixed in the specification, the RTL and the checkers. The last column names the test that
 covers the row now; a test is given as suite/test of make test.
 
 .. list-table::
@@ -144,9 +144,7 @@ covers the row now; a test is given as suite/test of make test.
        proportional term of the sample that completes the lock stays in the frequency.
        With u = 8 ns the time error runs to -13.9 ns after the switch.
      - missed requirement
-     - A switch moves the proportional step of a smoothed input, which takes a
-       sixteenth of each sample, into I, so the correction that the loop was applying
-       stays and the noise of one sample mostly does not.
+     - A switch leaves I as it is (row 21).
      - loop_filter/switch_hold, top/switch_late
    * - 19. Our time and the master's lie on opposite sides of the 2^48 s wrap. The
        seconds check forms k without reducing the difference, and every second
@@ -162,6 +160,25 @@ covers the row now; a test is given as suite/test of make test.
      - a_monotonic allows the wrap from 2^48 - 1 s to 0, and the fit test of
        a_u_saturation and c_u_saturated sign-extends.
      - time_counter/seconds_wrap, top/time_wrap, servo/u_saturation, top/far_master
+   * - 21. The fix of row 18 moved (Kp_old - Kp_new)·ū of a smoothed input ū into I. ū
+       lags a loop that is still pulling in and carries the phase error of an ordinary
+       lock, so the switch left a frequency offset in I. With a steady master 4 of 16
+       locks ended 4.1 to 6.4 ns off, and a lock taken while pulling in from 300 to
+       900 ns reached -105 ns and was lost.
+     - missed requirement
+     - A switch is an update of the last input with the new gains and no integral
+       term, so I, the only state that carries frequency, is kept.
+     - loop_filter/switch_keeps_integ, top/lock_steady, top/lock_pullin,
+       top/unlock_switch
+   * - 22. Two messages of a returning port's first samples arrive 3 µs late. The first
+       moves the warm-up median and deviation a quarter of the way toward it, the
+       threshold opens to about 3 µs, and the second counts in the offset mean. The port
+       is committed from HOLDOVER 633 to 751 ns off.
+     - data corruption
+     - A warm-up sample moves m and d with r and a limited to twice the threshold, so
+       one delayed message widens it only to about 52 ns.
+     - outlier_gate/warmup_two_delayed, outlier_gate/warmup_edge, top/return_two_delayed,
+       top/first_two_delayed
 
 Egress scheduler
 ----------------
