@@ -36,8 +36,8 @@ LOOP_SWITCH to gain set g' (req_track) is an update of the last input u with the
 g' and no integral term: I stays as it is, and F = F_nom + (I >>> 32) + P_g'(u) with the
 clamp above. I is the only state that carries frequency from one update to the next, so
 the switch leaves in it the frequency that the loop has integrated, and nothing derived
-from the phase error of the moment. The proportional term is a phase correction; it takes
-the new gain at once, and the loop's phase does not move at the switch. After reset I = 0
+from the phase error of the moment. The proportional term is a phase correction, which
+takes the new gain at once, and the loop's phase does not move at the switch. After reset I = 0
 and the last input is 0.
 
 .. list-table::
