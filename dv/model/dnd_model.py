@@ -252,41 +252,33 @@ class OutlierGate:
         r = wrap(e - rec.median)
         a = min(abs(r), DIST_MAX)
         thr = self.threshold(rec.dev)
-        within = a <= thr
 
-        # Start and warm-up
-        if rec.count == 0 or rec.count < cfg.warmup:
-            if rec.count == 0:
-                rec.median = e
-                rec.dev = cfg.d_init
-                rec.median_known = True
-                self.restart_mean(rec, e)
-            else:
-                # pull toward the sample limited to twice the threshold
-                limit = min(2 * thr, DIST_MAX)
-                r_limited = saturate(r, -limit, limit)
-                a_limited = min(a, limit)
-                rec.median = wrap(rec.median + asr(r_limited, 2))
-                rec.dev = rec.dev + asr(a_limited - rec.dev, 2)
-                if within:
-                    self.add_to_mean(rec, e)
-            rec.dev = saturate(rec.dev, 1, DIST_MAX)
-            rec.count = min(rec.count + 1, WARMUP_MAX)
+        # Starting sample
+        if rec.count == 0:
+            rec.median = e
+            rec.dev = saturate(cfg.d_init, 1, DIST_MAX)
+            rec.median_known = True
+            rec.count = 1
             rec.run = 0
             rec.miss = False
+            self.restart_mean(rec, e)
             return GateResult(True, True, False)
 
-        # Judged sample
-        rejected = not within
-        step = min(a, max(rec.dev >> 3, 1))
-        if r > 0:
-            rec.median = wrap(rec.median + step)
-        elif r < 0:
-            rec.median = wrap(rec.median - step)
-        if a > rec.dev:
-            rec.dev = rec.dev + max(rec.dev >> 4, 1)
-        elif a < rec.dev:
-            rec.dev = rec.dev - (rec.dev >> 4)
+        # Judged sample, in warm-up too
+        rejected = a > thr
+        if not rejected and rec.count < cfg.warmup:
+            rec.median = wrap(rec.median + asr(r, 2))
+            rec.dev = rec.dev + asr(a - rec.dev, 2)
+        else:
+            step = min(a, max(rec.dev >> 3, 1))
+            if r > 0:
+                rec.median = wrap(rec.median + step)
+            elif r < 0:
+                rec.median = wrap(rec.median - step)
+            if a > rec.dev:
+                rec.dev = rec.dev + max(rec.dev >> 4, 1)
+            elif a < rec.dev:
+                rec.dev = rec.dev - (rec.dev >> 4)
         rec.dev = saturate(rec.dev, 1, DIST_MAX)
         rec.count = min(rec.count + 1, WARMUP_MAX)
 
@@ -676,7 +668,8 @@ class Servo:
         self.mode = MODE_FREE_RUN
         self.src = None
         self.pbo = (0, 0, 0)
-        self.lock_run = 0
+        self.clear_lock()
+        self.unlock_run = 0
         self.pending_k = 0
         self.epoch = 0
         self.state = [PORT_DISABLED] * ports
@@ -747,16 +740,39 @@ class Servo:
         lres = self.loop.update(pd.u, track)
         self.loop_response(lres, out, "loop update")
         if not track:
-            self.lock_run = self.lock_run + 1 if abs(pd.u) < self.regs["LOCK_THR"] else 0
-            if self.lock_run >= max(self.regs["LOCK_COUNT"], 1):
+            if self.lock_sample(pd.u):
                 self.switch(MODE_TRACK, out, "lock gained")
             return
-        self.lock_run = self.lock_run + 1 if abs(pd.u) > self.regs["UNLOCK_THR"] else 0
-        if self.lock_run >= max(self.regs["UNLOCK_COUNT"], 1):
+        self.unlock_run = self.unlock_run + 1 if abs(pd.u) > self.regs["UNLOCK_THR"] else 0
+        if self.unlock_run >= max(self.regs["UNLOCK_COUNT"], 1):
             out.append(Expected("HCLEAR", (), "lock lost"))
             self.switch(MODE_ACQUIRE, out, "lock lost")
         else:
             out.append(Expected("HSAMP", (lres.integ,), "holdover sample"))
+
+    def lock_sample(self, u):
+        """Block of the lock detector in ACQUIRE. True when the mode moves to TRACK."""
+        thr = self.regs["LOCK_THR"]
+        if abs(u) >= thr:
+            self.clear_lock()
+            return False
+        self.lock_count += 1
+        self.lock_sum += u
+        size = max(self.regs["LOCK_COUNT"] & 0xFFFF, 1)
+        if self.lock_count < size:
+            return False
+        passed = 16 * abs(self.lock_sum) <= size * thr
+        if passed and self.lock_pass:
+            return True
+        self.lock_pass = passed
+        self.lock_count = 0
+        self.lock_sum = 0
+        return False
+
+    def clear_lock(self):
+        self.lock_count = 0
+        self.lock_sum = 0
+        self.lock_pass = False
 
     def switch(self, mode, out, why):
         track = mode == MODE_TRACK
@@ -766,7 +782,8 @@ class Servo:
 
     def set_mode(self, mode, out, why):
         if mode != self.mode:
-            self.lock_run = 0
+            self.clear_lock()
+            self.unlock_run = 0
         self.mode = mode
         out.append(Expected("MODE", self.mode_fields(), why, required=False))
 

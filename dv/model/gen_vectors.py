@@ -254,28 +254,69 @@ def gate_directed(w):
         w.sample(1, (1 << 20) - distance)
 
 
+RESET_LIKE = dict(k=16, warmup=16, run_len=4, floor=20 * NS, run_tol=50 * NS, d_init=4 * NS)
+
+
+def on_time(centre, jitter):
+    return centre + jitter.randrange(-8 * NS, 8 * NS + 1)
+
+
 def delayed_warmup_run(w, port, centre, delays, jitter, samples=24):
-    """A restarted record fed on-time samples, some of them delayed, with the mean checked
-    to stay clear of every delayed one."""
+    """A restarted record fed on-time samples, some of them delayed. Every delayed one must
+    be rejected and leave the mean alone."""
     w.restart(port)
     rec = w.gate.records[port]
     for n in range(1, samples + 1):
-        e = centre + jitter.randrange(-8 * NS, 8 * NS + 1)
+        e = on_time(centre, jitter)
         if n in delays:
             before = (rec.mean, rec.mean_count)
-            w.sample(port, e - delays[n])
+            res = w.sample(port, e - delays[n])
+            assert not res.accept and not res.real_step
             assert (rec.mean, rec.mean_count) == before
         else:
             w.sample(port, e)
 
 
+def settled_step_run(w, port, centre, step, late_at, delay, jitter):
+    """A settled record, a real step of step, then one delayed message late_at samples
+    after the step."""
+    cfg = w.gate.cfg
+    w.restart(port)
+    rec = w.gate.records[port]
+    for _ in range(cfg.warmup + 8):
+        w.sample(port, on_time(centre, jitter))
+    for n in range(1, cfg.run_len + 1):
+        res = w.sample(port, on_time(centre + step, jitter))
+        assert res.real_step == (n == cfg.run_len)
+    assert rec.count == 1
+    for n in range(1, cfg.warmup + 4):
+        e = on_time(centre + step, jitter)
+        if n == late_at:
+            before = (rec.mean, rec.mean_count)
+            res = w.sample(port, e - delay)
+            assert not res.accept and not res.real_step
+            assert (rec.mean, rec.mean_count) == before
+        else:
+            assert w.sample(port, e).accept
+
+
 def gate_warmup_directed(w):
     jitter = random.Random(2)
-    reset_like = dict(k=16, warmup=16, run_len=4, floor=20 * NS, run_tol=50 * NS,
-                      d_init=4 * NS)
+
+    def centre():
+        return m.wrap(jitter.randrange(-m.OFS_HALF, m.OFS_HALF))
+
+    # one late message at each warm-up count, 3 us and 300 ns late and 3 us early
+    w.section("warmup_late")
+    w.config(**RESET_LIKE)
+    index = 0
+    for delay in (3_000 * NS, 300 * NS, -3_000 * NS):
+        for count in range(1, RESET_LIKE["warmup"]):
+            delayed_warmup_run(w, w.port(index), centre(), {count + 1: delay}, jitter)
+            index += 1
 
     w.section("warmup_two_delayed")
-    w.config(**reset_like)
+    w.config(**RESET_LIKE)
     runs = []
     for delay in (3_000 * NS, 300 * NS):
         for first in range(2, 8):
@@ -284,24 +325,74 @@ def gate_warmup_directed(w):
         for start in (2, 5):
             runs.append({start + i: delay for i in range(3)})
     for index, delays in enumerate(runs):
-        centre = m.wrap(jitter.randrange(-m.OFS_HALF, m.OFS_HALF))
-        delayed_warmup_run(w, w.port(index), centre, delays, jitter)
+        delayed_warmup_run(w, w.port(index), centre(), delays, jitter)
 
+    # four late in a row, from the 2nd, 3rd and 4th message, and the same early
+    w.section("warmup_burst")
+    w.config(**RESET_LIKE)
+    burst = (3_853 * NS, 3_197 * NS, 3_600 * NS, 345 * NS)
+    index = 0
+    for sign in (1, -1):
+        for first in (2, 3, 4):
+            delays = {first + i: sign * delay for i, delay in enumerate(burst)}
+            delayed_warmup_run(w, w.port(index), centre(), delays, jitter)
+            index += 1
+
+    # a late starting sample is left by a real step on the RUN_LEN-th on-time one
+    w.section("warmup_first_late")
+    w.config(**RESET_LIKE)
+    index = 0
+    for delay in (3_000 * NS, -3_000 * NS, 300 * NS, -300 * NS):
+        port = w.port(index)
+        index += 1
+        middle = centre()
+        w.restart(port)
+        w.sample(port, middle - delay)
+        for n in range(1, 30):
+            e = on_time(middle, jitter)
+            res = w.sample(port, e)
+            if n < RESET_LIKE["run_len"]:
+                assert not res.accept and res.live == (n > 1) and not res.real_step
+            elif n == RESET_LIKE["run_len"]:
+                assert res.real_step and w.gate.records[port].median == m.wrap(e)
+            else:
+                assert res.accept
+
+    # one late message in the W - 1 samples after a real step
+    w.section("warmup_after_step")
+    w.config(**RESET_LIKE)
+    index = 0
+    for step, delay in ((1_000 * NS, 3_000 * NS), (-600 * NS, 345 * NS)):
+        for late_at in range(1, RESET_LIKE["warmup"]):
+            settled_step_run(w, w.port(index), centre(), step, late_at, delay, jitter)
+            index += 1
+
+    # warm-up samples at thr and one beyond, either side of m
+    w.section("warmup_threshold")
+    for k, floor in ((16, 20 * NS), (13, 20 * NS + 1)):
+        w.config(**dict(RESET_LIKE, k=k, floor=floor))
+        for index in range(8):
+            port = w.port(index)
+            w.restart(port)
+            w.sample(port, centre())
+            rec = w.gate.records[port]
+            for count in range(1, RESET_LIKE["warmup"]):
+                thr = w.gate.threshold(rec.dev)
+                beyond = (count + index) % 2
+                offset = thr + beyond
+                if (count + index // 2) % 2:
+                    offset = -offset
+                res = w.sample(port, rec.median + offset)
+                assert res.accept != bool(beyond)
+
+    # drifts of 3 us and 200 us per sample from the start are never followed
     w.section("warmup_far")
-    w.config(**reset_like)
-    # on time from the second sample on, after a first sample 3 us late
-    for index, sign in enumerate((1, -1)):
-        port = w.fresh(index)
-        centre = sign * 2_000 * NS
-        w.sample(port, centre - sign * 3_000 * NS)
-        for _ in range(39):
-            w.sample(port, centre + jitter.randrange(-8 * NS, 8 * NS + 1))
-    # drifts of 3 us and 200 us per sample
+    w.config(**RESET_LIKE)
     for index, drift in enumerate((3_000 * NS, -3_000 * NS, 200_000 * NS, -200_000 * NS)):
-        port = w.fresh(index + 2)
+        port = w.fresh(index)
         for n in range(40):
-            w.sample(port, n * drift + jitter.randrange(-8 * NS, 8 * NS + 1))
-    assert w.gate.records[w.port(4)].dev == m.DIST_MAX
+            res = w.sample(port, on_time(n * drift, jitter))
+            assert res.accept == (n == 0) and not res.real_step
 
 
 def gate_random(w, rng, count):

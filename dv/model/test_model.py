@@ -81,8 +81,9 @@ def test_tracker_run_to_real_step():
     assert rec.run == 2
     assert gate.sample(0, 90 * NS) == m.GateResult(False, True, True)
     assert (rec.median, rec.dev, rec.count, rec.run) == (90 * NS, 4 * NS, 1, 0)
-    # W - 1 samples after the step are not judged
-    assert gate.sample(0, 5_000 * NS).accept
+    # the warm-up after the step judges its samples too: m steps d / 8 and d grows d / 16
+    assert gate.sample(0, 5_000 * NS) == m.GateResult(False, False, False)
+    assert (rec.median, rec.dev, rec.count, rec.run) == (90 * NS + NS // 2, 278_528, 2, 1)
 
 
 def test_tracker_two_misses_restart_run():
@@ -119,10 +120,10 @@ def test_tracker_offset_mean():
     rec = gate.records[0]
     gate.sample(0, 0)
     assert (rec.mean, rec.mean_count) == (0, 0)
-    # delayed in warm-up: accepted, beyond thr = 20 ns, and pulls m and d from 40 ns only
-    assert gate.sample(0, 4_000 * NS).accept
-    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (10 * NS, 13 * NS, 0, 0)
-    # judged, thr = 52 ns: the first sample that counts replaces o
+    # delayed in warm-up: beyond thr = 20 ns, so rejected, and o is left
+    assert not gate.sample(0, 4_000 * NS).accept
+    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (NS // 2, 278_528, 0, 0)
+    # thr = 20 ns still: the first sample that counts replaces o
     assert gate.sample(0, 8 * NS).accept
     assert (rec.mean, rec.mean_count) == (8 * NS, 1)
     gate.sample(0, 2 * NS)
@@ -170,118 +171,184 @@ def test_tracker_offset_mean_weights():
 RESET_GATE = dict(k=16, warmup=16, run_len=4, floor=20 * NS, run_tol=50 * NS, d_init=4 * NS)
 
 
-def test_warmup_limit_of_one_sample():
+def test_warmup_accepted_and_rejected_samples():
     gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
     rec = gate.records[0]
     gate.sample(0, 0)
-    # thr = 20 ns at the floor, so l = 40 ns: m takes 10 ns and d = 4 + (40 - 4) / 4
-    assert gate.sample(0, -3_000 * NS) == m.GateResult(True, True, False)
-    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (-10 * NS, 13 * NS, 0, 0)
+    # thr = 20 ns at the floor: rejected, m steps d / 8 = 0.5 ns and d grows by d / 16
+    assert gate.sample(0, -3_000 * NS) == m.GateResult(False, False, False)
+    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (-NS // 2, 278_528, 0, 0)
+    assert (rec.run, rec.anchor, rec.count) == (1, -3_000 * NS, 2)
 
-    # within thr = 52 ns nothing is limited, and the sample counts
-    gate.sample(0, 30 * NS)
-    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (0, 19_75 * NS // 100,
-                                                               30 * NS, 1)
+    # thr = 20 ns, r = 8.5 ns: accepted, m and d a quarter of the way, and o replaced
+    assert gate.sample(0, 8 * NS) == m.GateResult(True, True, False)
+    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (106_496, 348_160, 8 * NS, 1)
+    assert rec.run == 0
 
-    # beyond thr = 79 ns but within l = 158 ns: a full quarter, and o is left
-    gate.sample(0, 100 * NS)
-    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (
-        25 * NS, 39_8125 * NS // 10_000, 30 * NS, 1)
+    # at thr = 21.25 ns exactly: accepted, a quarter again, and o moves half way
+    assert gate.sample(0, 106_496 + 1_392_640).accept
+    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (454_656, 609_280, 1_011_712, 2)
 
-    # thr = 159.25 ns, so r below -l = -318.5 ns moves m by 79.625 ns
-    gate.sample(0, -(1 << 40))
-    assert (rec.median, rec.dev) == (-54_625 * NS // 1_000, 109_484375 * NS // 1_000_000)
+    # one raw unit beyond thr = 2,437,120: rejected, m steps d / 8, d grows d / 16
+    assert not gate.sample(0, 454_656 + 2_437_121).accept
+    assert (rec.median, rec.dev, rec.mean, rec.mean_count) == (530_816, 647_360, 1_011_712, 2)
 
 
-def test_warmup_limit_at_the_distance_range():
+def test_warmup_rejected_sample_small_deviation():
+    # d below 16 raw units grows by one, and m steps by one
+    gate = m.OutlierGate(cfg=m.GateConfig(**dict(RESET_GATE, d_init=5)))
+    rec = gate.records[0]
+    gate.sample(0, 0)
+    assert not gate.sample(0, 1_000 * NS).accept
+    assert (rec.median, rec.dev) == (1, 6)
+    # K = 0.5 puts thr below d: a rejected sample within d shrinks it by d / 16
+    gate = m.OutlierGate(cfg=m.GateConfig(**dict(RESET_GATE, k=2, floor=0, d_init=100 * NS)))
+    rec = gate.records[0]
+    gate.sample(0, 0)
+    assert not gate.sample(0, 60 * NS).accept
+    assert (rec.median, rec.dev) == (25 * NS // 2, 375 * NS // 4)
+
+
+def test_warmup_at_the_distance_range():
+    # thr = 2^32 - 1, so a sample 2^40 away is within it: m takes a quarter of the whole r,
+    # and d a quarter of a cut to 2^32 - 1
     gate = m.OutlierGate(cfg=m.GateConfig(k=255, warmup=4, floor=m.DIST_MAX, d_init=m.DIST_MAX))
     rec = gate.records[0]
     gate.sample(0, 0)
-    # 2 * thr is cut to 2^32 - 1, and so is a
-    gate.sample(0, -(1 << 40))
-    assert (rec.median, rec.dev) == (-(m.DIST_MAX >> 2) - 1, m.DIST_MAX)
-    # 2 * thr above 2^32 - 1 is cut as well
+    assert gate.sample(0, -(1 << 40)).accept
+    assert (rec.median, rec.dev) == (-(1 << 38), m.DIST_MAX)
+    # a cut to 2^32 - 1 beyond thr = 2^31 + 5 is rejected
     gate = m.OutlierGate(cfg=m.GateConfig(k=4, warmup=4, floor=(1 << 31) + 5, d_init=1))
     rec = gate.records[0]
     gate.sample(0, 0)
-    gate.sample(0, 1 << 40)
-    assert (rec.median, rec.dev) == (m.DIST_MAX >> 2, 1 + ((m.DIST_MAX - 1) >> 2))
+    assert not gate.sample(0, 1 << 40).accept
+    assert (rec.median, rec.dev) == (1, 2)
 
 
-def delays_in_a_row(count, delay, jitter=None, before=3):
-    """Threshold after each of count delayed samples that follow on-time ones, and whether
-    each one counted in o."""
+def test_warmup_burst_of_four_stays_out_of_mean():
+    # on time at 0 and 2 ns, the burst 3,853, 3,197, 3,600 and 345 ns late from message 2
     gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
     rec = gate.records[0]
-
-    def noise():
-        return 0 if jitter is None else jitter.randrange(-8 * NS, 8 * NS + 1)
-
-    for _ in range(before):
-        gate.sample(0, noise())
+    gate.sample(0, 0)
     thresholds = []
-    counted = []
-    for _ in range(count):
-        mean_count = rec.mean_count
-        gate.sample(0, noise() - delay)
+    for delay in (3_853, 3_197, 3_600, 345):
+        # each is a new anchor: 656, 403 and 3,255 ns apart, all beyond the tolerance
+        assert gate.sample(0, -delay * NS) == m.GateResult(False, False, False)
+        assert (rec.mean, rec.mean_count, rec.run, rec.anchor) == (0, 0, 1, -delay * NS)
         thresholds.append(gate.threshold(rec.dev))
-        counted.append(rec.mean_count != mean_count)
-    return thresholds, counted
+    # d = 4 ns * 17 / 16 per message, so thr stays at the 20 ns floor until the fourth
+    assert thresholds == [20 * NS, 20 * NS, 20 * NS, 1_336_336]
+    assert rec.median == -143_880
+    assert gate.sample(0, 2 * NS) == m.GateResult(True, True, False)
+    assert (rec.mean, rec.mean_count) == (2 * NS, 1)
 
 
-def test_warmup_threshold_after_delayed_messages():
-    # d at 4 ns exactly: 52, 143 and 393.25 ns after one, two and three in a row
-    thresholds, counted = delays_in_a_row(3, 3_000 * NS, before=1)
-    assert thresholds == [52 * NS, 143 * NS, 393 * NS + NS // 4]
-    assert counted == [False] * 3
-
-    # with arrival jitter of +/-8 ns, on average within 10 % of those
-    jitter = random.Random(3)
-    sums = [0, 0, 0]
-    runs = 500
-    for _ in range(runs):
-        thresholds, counted = delays_in_a_row(3, 3_000 * NS, jitter=jitter)
-        assert counted == [False] * 3
-        sums = [total + value for total, value in zip(sums, thresholds)]
-    for total, figure in zip(sums, (52, 143, 393)):
-        assert abs(total / runs / NS - figure) < 0.1 * figure, (total / runs / NS, figure)
-
-
-def test_warmup_fourth_delay_in_a_row_can_count():
-    # The third of 300 ns is only 264 ns from m, within l = 286 ns, so thr reaches 371.25 ns
-    # rather than 393.25 ns. The fourth is then 198 ns from m, which has moved 102 ns.
-    thresholds, counted = delays_in_a_row(4, 300 * NS, before=1)
-    assert thresholds[:3] == [52 * NS, 143 * NS, 371 * NS + NS // 4]
-    assert counted == [False, False, False, True]
-    _, counted = delays_in_a_row(4, 3_000 * NS, before=1)
-    assert counted == [False] * 4
+def warmup_run(delays, jitter, samples=24):
+    """Record fed on-time samples with +/-8 ns of jitter, some delayed. Checks that every
+    delayed one is rejected, completes no real step and leaves o and c, and returns o."""
+    gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
+    rec = gate.records[0]
+    for n in range(1, samples + 1):
+        e = jitter.randrange(-8 * NS, 8 * NS + 1)
+        before = (rec.mean, rec.mean_count)
+        if n in delays:
+            res = gate.sample(0, e - delays[n])
+            assert not res.accept and not res.real_step, (delays, n)
+            assert (rec.mean, rec.mean_count) == before, (delays, n)
+        else:
+            gate.sample(0, e)
+            assert rec.mean_count == min(before[1] + 1, m.MEAN_COUNT_MAX) or n == 1
+    return rec.mean
 
 
-def test_warmup_three_delays_stay_out_of_mean():
+def test_warmup_delays_stay_out_of_mean():
     jitter = random.Random(5)
     positions = range(2, 19)
-    patterns = [set(p) for size in (1, 2, 3) for p in combinations(positions, size)]
+    patterns = [p for size in (1, 2, 3) for p in combinations(positions, size)]
     for delay in (300 * NS, -300 * NS, 3_000 * NS, 1_000_000 * NS):
         for pattern in patterns:
-            gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
-            rec = gate.records[0]
-            for n in range(1, 24):
-                e = jitter.randrange(-8 * NS, 8 * NS + 1)
-                mean_count = rec.mean_count
-                if n in pattern:
-                    gate.sample(0, e - delay)
-                    assert rec.mean_count == mean_count, (delay, sorted(pattern), n)
-                else:
-                    gate.sample(0, e)
-                    assert rec.mean_count == min(mean_count + 1, m.MEAN_COUNT_MAX) or n == 1
+            mean = warmup_run(dict.fromkeys(pattern, delay), jitter)
             # o averages the on-time samples only, so it stays within their +/-8 ns, less
             # a unit for each flooring step
-            assert -8 * NS - 23 <= rec.mean <= 8 * NS
+            assert -8 * NS - 23 <= mean <= 8 * NS
+    for sign in (1, -1):
+        for first in (2, 3, 4):
+            delays = {first + i: sign * delay * NS
+                      for i, delay in enumerate((3_853, 3_197, 3_600, 345))}
+            assert -8 * NS - 23 <= warmup_run(delays, jitter) <= 8 * NS
 
 
-def test_warmup_pull_bounded_by_threshold():
-    # a warm-up sample beyond thr moves m by at most thr / 2 and d to at most
-    # d + (2 * thr - d) / 4
+def test_warmup_late_sample_at_every_count():
+    jitter = random.Random(6)
+    for count in range(1, 16):
+        for delay in (300 * NS, 3_000 * NS, -3_000 * NS):
+            gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
+            rec = gate.records[0]
+            while rec.count < count:
+                gate.sample(0, jitter.randrange(-8 * NS, 8 * NS + 1))
+            dev, median = rec.dev, rec.median
+            before = (rec.mean, rec.mean_count)
+            assert gate.sample(0, -delay) == m.GateResult(False, False, False)
+            assert (rec.mean, rec.mean_count) == before
+            assert rec.dev == dev + max(dev >> 4, 1)
+            step = max(dev >> 3, 1)
+            assert rec.median == (median - step if delay > 0 else median + step)
+
+
+def test_warmup_late_starting_sample():
+    # the on-time samples form a run and re-centre the record on the fourth (L = 4)
+    for delay, on_time in ((3_000, 5), (300, 5), (-3_000, -7), (30, 0), (5_000_000, 0)):
+        gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
+        rec = gate.records[0]
+        gate.sample(0, (on_time - delay) * NS)
+        assert gate.sample(0, on_time * NS) == m.GateResult(False, False, False)
+        assert gate.sample(0, on_time * NS) == m.GateResult(False, True, False)
+        assert gate.sample(0, on_time * NS) == m.GateResult(False, True, False)
+        assert gate.sample(0, on_time * NS) == m.GateResult(False, True, True)
+        assert (rec.median, rec.dev, rec.count, rec.mean, rec.mean_count) == (
+            on_time * NS, 4 * NS, 1, on_time * NS, 0)
+        # the W - 1 samples after the step are a warm-up that rejects a late one
+        assert not gate.sample(0, (on_time - 3_000) * NS).accept
+        assert (rec.mean, rec.mean_count) == (on_time * NS, 0)
+        assert gate.sample(0, (on_time + 1) * NS).accept
+        assert (rec.mean, rec.mean_count) == ((on_time + 1) * NS, 1)
+
+
+def test_warmup_late_sample_after_real_step():
+    jitter = random.Random(7)
+    for late_at in range(1, 16):
+        gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
+        rec = gate.records[0]
+        for _ in range(24):
+            gate.sample(0, jitter.randrange(-8 * NS, 8 * NS + 1))
+        for _ in range(4):
+            res = gate.sample(0, 1_000 * NS + jitter.randrange(-8 * NS, 8 * NS + 1))
+        assert res.real_step and rec.count == 1
+        for n in range(1, 20):
+            e = 1_000 * NS + jitter.randrange(-8 * NS, 8 * NS + 1)
+            before = (rec.mean, rec.mean_count)
+            if n == late_at:
+                assert gate.sample(0, e - 345 * NS) == m.GateResult(False, False, False)
+                assert (rec.mean, rec.mean_count) == before
+            else:
+                assert gate.sample(0, e).accept
+        assert abs(rec.mean - 1_000 * NS) <= 8 * NS
+
+
+def test_warmup_fast_drift_is_not_followed():
+    # 200 us per sample: every sample after the first is a new anchor, d grows by 1/16 each
+    gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
+    rec = gate.records[0]
+    gate.sample(0, 0)
+    dev = rec.dev
+    for n in range(1, 40):
+        assert gate.sample(0, n * 200_000 * NS) == m.GateResult(False, False, False)
+        assert rec.dev == dev + (dev >> 4) and rec.anchor == n * 200_000 * NS
+        dev = rec.dev
+    assert (rec.mean, rec.mean_count) == (0, 0)
+
+
+def test_warmup_random_samples_follow_the_rules():
     rng = random.Random(11)
     for _ in range(2_000):
         cfg = m.GateConfig(k=rng.randrange(256), warmup=255, floor=rng.randrange(1 << 30),
@@ -292,52 +359,18 @@ def test_warmup_pull_bounded_by_threshold():
         for _ in range(4):
             gate.sample(0, rng.randrange(-(1 << 34), 1 << 34))
         median, dev, thr = rec.median, rec.dev, gate.threshold(rec.dev)
-        e = m.wrap(median + rng.choice((-1, 1)) * rng.randrange(thr + 1, 1 << 45))
-        gate.sample(0, e)
-        assert abs(m.wrap(rec.median - median)) <= thr // 2 + 1
-        assert rec.dev <= dev + (2 * thr - dev) / 4
-
-
-def test_warmup_threshold_growth_for_a_steady_offset():
-    # first sample 3 us late, then on time: thr grows by at most 2.75 per sample
-    for jitter in (None, random.Random(8)):
-        gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
-        rec = gate.records[0]
-        gate.sample(0, 3_000 * NS)
-        ratios = []
-        for _ in range(14):
-            thr = gate.threshold(rec.dev)
-            gate.sample(0, 0 if jitter is None else jitter.randrange(-8 * NS, 8 * NS + 1))
-            ratios.append(gate.threshold(rec.dev) / thr)
-        assert max(ratios) <= 2.75
-        assert max(ratios) > 2.74
-        # m has reached the on-time samples by the end of warm-up
-        assert abs(rec.median) < 200 * NS and rec.mean_count > 0
-    # the bound holds for any steady offset with K = 16
-    for offset in (30, 100, 1_000, 10_000, 100_000, 5_000_000):
-        gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
-        rec = gate.records[0]
-        gate.sample(0, offset * NS)
-        for _ in range(14):
-            thr = gate.threshold(rec.dev)
-            gate.sample(0, 0)
-            assert gate.threshold(rec.dev) <= 2.75 * thr
-
-
-def test_warmup_fast_drift_saturates_deviation():
-    # 200 us per sample outruns m, d reaches 2^32 - 1, and then every sample is within thr
-    gate = m.OutlierGate(cfg=m.GateConfig(**RESET_GATE))
-    rec = gate.records[0]
-    saturated = None
-    for n in range(40):
-        mean_count = rec.mean_count
-        res = gate.sample(0, n * 200_000 * NS)
-        if saturated is not None:
-            assert res.accept and rec.mean_count == min(mean_count + 1, m.MEAN_COUNT_MAX)
-        elif rec.dev == m.DIST_MAX:
-            saturated = n
-    assert saturated is not None and saturated < 20
-    assert gate.threshold(rec.dev) == m.DIST_MAX
+        before = (rec.mean, rec.mean_count)
+        r = rng.choice((-1, 1)) * rng.choice((rng.randrange(thr + 1), thr, thr + 1,
+                                              rng.randrange(thr + 1, 1 << 45)))
+        res = gate.sample(0, m.wrap(median + r))
+        a = min(abs(r), m.DIST_MAX)
+        if a <= thr:
+            assert res.accept and rec.median == m.wrap(median + (r >> 2))
+            assert rec.dev == m.saturate(dev + ((a - dev) >> 2), 1, m.DIST_MAX)
+        else:
+            assert not res.accept and (rec.mean, rec.mean_count) == before
+            assert abs(m.wrap(rec.median - median)) == min(a, max(dev >> 3, 1))
+            assert abs(rec.dev - dev) <= max(dev >> 4, 1)
 
 
 def test_build_outs_use_offset_mean():
@@ -974,6 +1007,124 @@ def test_check_trace_restarted_file_and_te_modulo():
     wrapped = set_field(wrapped, te[1], 2, -16 * 10**12 - 1000)
     code, text = run_checker(wrapped)
     assert code == 0 and "4000 ps: 1.000000" in text, text
+
+
+def acquiring_servo(lock_count, lock_thr=20 * NS):
+    """Servo in ACQUIRE on port 0 whose gate accepts every sample."""
+    servo = m.Servo()
+    servo.regs.write("LOCK_COUNT", lock_count)
+    servo.regs.write("LOCK_THR", lock_thr)
+    servo.sync_config()
+    servo.gate.sample = lambda port, e: m.GateResult(True, True, False)
+    servo.src = 0
+    servo.mode = m.MODE_ACQUIRE
+    return servo
+
+
+def feed(servo, errors, port=0):
+    """Messages whose phase error is each of errors in turn. Returns the number of the
+    message that locked, or None."""
+    for number, u in enumerate(errors, 1):
+        arrival = (10_000 * NS) - u
+        stamp = (0, arrival >> 16, arrival & 0xFFFF)
+        out = []
+        servo.time_message(port, m.Message(kind=0, ns=10_000), stamp, out)
+        assert next(exp for exp in out if exp.kind == "PD").fields[2] == u
+        if any(exp.why == "lock gained" for exp in out):
+            assert servo.mode == m.MODE_TRACK
+            assert number == len(errors), (number, len(errors))
+            return number
+        assert servo.mode == m.MODE_ACQUIRE
+    return None
+
+
+def test_lock_block_mean_at_the_limit():
+    # n = 16, LOCK_THR = 20 ns: a block passes when |S| <= 20 ns, so 16 samples of 1.25 ns
+    # pass exactly, and one raw unit more fails
+    exact = [5 * NS // 4] * 16
+    over = exact[:-1] + [5 * NS // 4 + 1]
+    assert feed(acquiring_servo(16), exact + exact) == 32
+    assert feed(acquiring_servo(16), [-u for u in exact + exact]) == 32
+    # pass, fail, pass, pass
+    servo = acquiring_servo(16)
+    assert feed(servo, exact + over + exact) is None
+    assert feed(servo, exact) == 16
+    # fail, then two passing blocks
+    servo = acquiring_servo(16)
+    assert feed(servo, [-u for u in over] + exact) is None
+    assert feed(servo, exact) == 16
+
+
+def test_lock_block_of_large_errors_with_small_mean():
+    # every |u| just below LOCK_THR, alternating in sign, so S = 0
+    swing = [20 * NS - 1, -(20 * NS - 1)] * 8
+    assert feed(acquiring_servo(16), swing * 2) == 32
+    # a steady 1.3 ns fails every block (S = 20.8 ns)
+    assert feed(acquiring_servo(16), [13 * NS // 10] * 160) is None
+
+
+def test_lock_count_zero_and_one():
+    # every sample is a block, which passes when 16 |u| <= LOCK_THR, i.e. |u| <= 1.25 ns
+    for count in (0, 1):
+        assert feed(acquiring_servo(count), [5 * NS // 4, -5 * NS // 4]) == 2
+        servo = acquiring_servo(count)
+        assert feed(servo, [5 * NS // 4 + 1, 0, 10 * NS, 0, 5 * NS // 4 + 1, 0]) is None
+        assert feed(servo, [0]) == 1
+
+
+def test_lock_sample_at_threshold_empties_block():
+    # n = 4: a passing block, two more samples, then one at LOCK_THR, which empties the
+    # block and clears the pass flag, so two more blocks are needed
+    servo = acquiring_servo(4)
+    assert feed(servo, [0] * 6 + [20 * NS] + [0] * 4) is None
+    assert feed(servo, [0] * 4) == 4
+    servo = acquiring_servo(4)
+    assert feed(servo, [0] * 4 + [-20 * NS] + [0] * 4) is None
+    assert feed(servo, [0] * 4) == 4
+    # one raw unit below LOCK_THR joins the block
+    assert feed(acquiring_servo(4), [0] * 4 + [20 * NS - 1, 1 - 20 * NS, 0, 0]) == 8
+
+
+def test_lock_block_cleared_on_mode_change():
+    # a holdover and a return clear the pass flag and the block
+    servo = acquiring_servo(4)
+    assert feed(servo, [0] * 6) is None
+    out = []
+    servo.source_lost(out)
+    servo.commit(0, out)
+    assert servo.mode == m.MODE_ACQUIRE
+    assert feed(servo, [0] * 4) is None
+    assert feed(servo, [0] * 4) == 4
+    # a switchover in ACQUIRE keeps them
+    servo = acquiring_servo(4)
+    assert feed(servo, [0] * 6) is None
+    servo.commit(1, [])
+    assert servo.src == 1
+    assert feed(servo, [0] * 2, port=1) == 2
+    # a lock loss and a real lock need two blocks again
+    servo.regs.write("UNLOCK_COUNT", 2)
+    for u in (200 * NS, 200 * NS):
+        feed_track(servo, u, port=1)
+    assert servo.mode == m.MODE_ACQUIRE
+    assert feed(servo, [0] * 8, port=1) == 8
+
+
+def feed_track(servo, u, port=0):
+    arrival = (10_000 * NS) - u
+    servo.time_message(port, m.Message(kind=0, ns=10_000), (0, arrival >> 16, arrival & 0xFFFF),
+                       [])
+
+
+def test_unlock_run():
+    servo = acquiring_servo(1)
+    feed(servo, [0, 0])
+    assert servo.mode == m.MODE_TRACK
+    servo.regs.write("UNLOCK_COUNT", 3)
+    for u in (101 * NS, -101 * NS, 100 * NS, 101 * NS, 101 * NS):
+        feed_track(servo, u)
+    assert servo.mode == m.MODE_TRACK
+    feed_track(servo, -101 * NS)
+    assert servo.mode == m.MODE_ACQUIRE
 
 
 def test_real_step_in_track_is_a_lock_loss():
