@@ -16,38 +16,42 @@ run length L (2 to 15), warm-up W and initial deviation d0:
 * r = wrap(e - m), a = min(|r|, 2^32 - 1), and thr = max(min((K·d) >> 2, 2^32 - 1), floor)
   from the record's d before the sample.
 * If the warm-up count is 0 the record starts: m = e, d = d0, the sample is accepted.
-* Else if the warm-up count is below W, r and a are first limited to twice the threshold,
-  l = min(2·thr, 2^32 - 1): r_l = max(-l, min(r, l)) and a_l = min(a, l). Then
-  m = wrap(m + (r_l >>> 2)), d = d + ((a_l - d) >>> 2) in signed arithmetic, and the
-  sample is accepted.
-* Otherwise the sample is judged against thr. It is rejected when a > thr. Whether or not it is rejected, the median takes a step
+* Otherwise the sample is judged against thr, in warm-up as after it. It is rejected
+  when a > thr.
+* An accepted sample while the warm-up count is below W moves m and d a quarter of the
+  way: m = wrap(m + (r >>> 2)) and d = d + ((a - d) >>> 2) in signed arithmetic.
+* Any other judged sample, accepted or rejected, moves the median a step
   s = min(a, max(d >> 3, 1)) toward it (m = wrap(m + s) for r > 0, wrap(m - s) for
   r < 0), and d moves multiplicatively: d + max(d >> 4, 1) when a > d, d - (d >> 4)
   when a < d.
 
 After each of these, d is held in [1, 2^32 - 1], and the warm-up count increases by
-one (saturating at 255). A warm-up or starting sample clears the run and the miss flag.
+one (saturating at 255). A starting sample clears the run and the miss flag, and a
+rejected sample goes to the run rules below, in warm-up too.
+
+The warm-up only speeds up how m and d settle on the samples it accepts. It judges every
+sample like the rest of the record's life, so a rejected warm-up sample stays out of the
+offset mean and out of the loop, and moves d by at most d/16. With the reset settings
+and on-time samples (d near 4 ns, thr at the 20 ns floor), d must grow past 5 ns before
+thr leaves the floor, and each delayed message raises it by at most 1/16. Delayed
+messages therefore stay out however many come in a row, in warm-up and after it, unless
+L of them agree within the tolerance, which the run rules take as a real step. A starting sample
+that was itself delayed leaves m at its delay. The on-time samples after it are rejected,
+form a run, and re-centre the record on an on-time sample after L of them (a real step).
+Because the first member of that run is a new anchor, which is not live, the port's
+qualification starts again.
 
 The offset mean follows every sample, in warm-up too:
 
 * A starting sample, and a sample that completes a real step, set o = e and c = 0. This o
   only holds the place; the next sample that counts replaces it.
-* Otherwise a sample with a ≤ thr, thr formed from the record's d as above, counts:
+* Otherwise an accepted sample counts:
   o = wrap(o + (wrap(e - o) >>> g)) with g = min(floor(log2(c + 1)), 5), and
-  c = min(c + 1, 31). A sample with a > thr leaves o and c as they are.
+  c = min(c + 1, 31). A rejected sample leaves o and c as they are.
 
 So the first sample that counts replaces o, and each later one moves o by 1/2, 1/4,
 1/8 or 1/16 of its difference once 1, 3, 7 or 15 samples have counted, and by 1/32 from
-31 on. In warm-up a sample within thr moves m a quarter of the way toward it, and a
-sample beyond thr moves m by at most thr / 2 and d to at most d + (2·thr - d) / 4. So a
-message delayed by microseconds neither counts in o nor opens the threshold for the next
-one: with the reset settings and on-time samples (d near 4 ns, thr at the 20 ns floor)
-one delayed message raises thr to about 52 ns, two in a row to about 143 ns and three
-in a row to about 370 to 390 ns, so up to three messages delayed by 300 ns or more, in a row or
-apart, stay out of o, and a fourth in a row can count. A steady offset beyond thr, such
-as the on-time samples after a first sample that was itself delayed, still raises thr by
-up to 2.75 times per sample until m reaches it, and a drift too fast for that at a low
-update rate takes d to its 2^32 - 1 saturation, where every sample is within thr. With arrival jitter uniform in ±8 ns, o has an rms error of about 0.65 ns after 60
+31 on. With arrival jitter uniform in ±8 ns, o has an rms error of about 0.65 ns after 60
 samples and 0.59 ns from about 100 on, against about 1.4 ns for m. Under a steady drift
 of v per sample, o lags the samples by about 31·v.
 
@@ -58,7 +62,7 @@ Runs of rejected samples:
 * A rejected sample with |wrap(e - anchor)| no more than the tolerance joins the run
   (run + 1) and clears the miss flag. When the run reaches L it is a real step: the
   record is re-centred (m = e, d = d0, warm-up count 1, run 0, miss 0, o = e, c = 0),
-  so the tracker rejects nothing for the next W - 1 samples.
+  and the next W - 1 samples are a warm-up, judged as above.
 * A rejected sample that misses the anchor becomes the new anchor with a run of 1 when
   the run has fewer than 2 members or the previous sample also missed. Otherwise it
   sets the miss flag and the run stays. So two misses in a row always restart the run,

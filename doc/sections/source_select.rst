@@ -103,6 +103,9 @@ zero. Otherwise the count goes up by one, and when it reaches sel_cfg.loss_count
 counts as 1) the port has lost its master and fails. Loss is therefore declared on the
 loss_count-th tick with no live update since the last live update, or since the port
 entered QUALIFYING. The interval cut short by entering QUALIFYING counts as a full one.
+A message that the tracker rejects and takes as the anchor of a new run is not live (see
+Outlier gate), in warm-up too, so loss_count such messages in a row, for instance a burst
+of delayed messages with different delays, fail the port.
 
 For example, with loss_count = 3, a port whose last live update arrives between ticks 10
 and 11 misses the intervals ending at ticks 12, 13 and 14, fails on tick 14 and is FAILED

@@ -7,6 +7,7 @@ bind dnd_outlier_gate dnd_outlier_gate_chk #(
     .req_valid     (gate.req_valid),
     .req_op        (gate.req_op),
     .req_port      (gate.req_port),
+    .req_value     (gate.req_value),
     .resp_valid    (gate.resp_valid),
     .resp_accept   (gate.resp_accept),
     .resp_live     (gate.resp_live),

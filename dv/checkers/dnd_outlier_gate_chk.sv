@@ -7,6 +7,7 @@ module dnd_outlier_gate_chk #(
     input logic req_valid,
     input dnd_pkg::gate_op_e req_op,
     input logic [dnd_pkg::PORT_W-1:0] req_port,
+    input logic signed [dnd_pkg::OFS_W-1:0] req_value,
     input logic resp_valid,
     input logic resp_accept,
     input logic resp_live,
@@ -94,18 +95,27 @@ module dnd_outlier_gate_chk #(
         (count_rec[port] == '0 && warm_rec[port] == 8'd1));
   end
 
-  // Warm-up pull. With one request outstanding, the record at a request is the one before
-  // its sample and the record at the response the one after it. The bound is checked only
-  // when the configuration stayed the same over the sample.
+  // Record updates. With one request outstanding, the record at a request is the one
+  // before its sample and the record at the response the one after it. The warm-up rules
+  // are checked only when the configuration stayed the same over the sample.
   logic sample_pending;
   logic [PORT_INDEX_W-1:0] sample_port;
   logic sample_warm;
+  logic signed [dnd_pkg::OFS_W-1:0] value_before;
   logic signed [dnd_pkg::OFS_W-1:0] median_before;
   logic [dnd_pkg::DIST_W-1:0] dev_before;
+  logic signed [dnd_pkg::OFS_W-1:0] mean_before;
+  logic [4:0] count_before;
   dnd_pkg::gate_cfg_t cfg_before;
+  logic warm_done;
+  longint r_before;
+  longint a_before;
   longint thr_before;
-  longint limit_before;
   longint median_move;
+  longint step_before;
+  longint dev_pull;
+  longint dev_judged;
+  longint count_next;
 
   function automatic longint wrap(longint x);
     longint res = x;
@@ -126,39 +136,82 @@ module dnd_outlier_gate_chk #(
       sample_port <= req_port[PORT_INDEX_W-1:0];
       sample_warm <= warm_rec[req_port[PORT_INDEX_W-1:0]] != '0 &&
           warm_rec[req_port[PORT_INDEX_W-1:0]] < gate_cfg.warmup;
+      value_before <= req_value;
       median_before <= median_rec[req_port[PORT_INDEX_W-1:0]];
       dev_before <= dev_rec[req_port[PORT_INDEX_W-1:0]];
+      mean_before <= mean_rec[req_port[PORT_INDEX_W-1:0]];
+      count_before <= count_rec[req_port[PORT_INDEX_W-1:0]];
       cfg_before <= gate_cfg;
     end
   end
 
   always_comb begin
+    warm_done = resp_valid && sample_pending && sample_warm && gate_cfg == cfg_before;
+    r_before = wrap(longint'(value_before) - longint'(median_before));
+    a_before = (r_before < 0) ? -r_before : r_before;
+    if (a_before > DIST_MAX) a_before = DIST_MAX;
     thr_before = (longint'(cfg_before.k) * longint'(dev_before)) >> 2;
     if (thr_before > DIST_MAX) thr_before = DIST_MAX;
     if (thr_before < longint'(cfg_before.floor)) thr_before = longint'(cfg_before.floor);
-    limit_before = (2 * thr_before > DIST_MAX) ? DIST_MAX : 2 * thr_before;
-    median_move  = wrap(longint'(median_rec[sample_port]) - longint'(median_before));
+    median_move = wrap(longint'(median_rec[sample_port]) - longint'(median_before));
+
+    // Judged move, median step s = min(a, max(d >> 3, 1)) and d by 1/16
+    step_before = longint'(dev_before >> 3);
+    if (step_before < 1) step_before = 1;
+    if (step_before > a_before) step_before = a_before;
+    if (r_before < 0) step_before = -step_before;
+    dev_judged = longint'(dev_before);
+    if (a_before > longint'(dev_before)) begin
+      dev_judged += (dev_before >> 4 == '0) ? 1 : longint'(dev_before >> 4);
+      if (dev_judged > DIST_MAX) dev_judged = DIST_MAX;
+    end else if (a_before < longint'(dev_before)) begin
+      dev_judged -= longint'(dev_before >> 4);
+    end
+
+    // Warm-up move, a quarter of the way
+    dev_pull = longint'(dev_before) + ((a_before - longint'(dev_before)) >>> 2);
+    if (dev_pull < 1) dev_pull = 1;
+    if (dev_pull > DIST_MAX) dev_pull = DIST_MAX;
+    count_next = (count_before == COUNT_MAX) ? longint'(COUNT_MAX) : longint'(count_before) + 1;
   end
 
-  // A warm-up sample moves m by at most thr / 2, rounded up, and takes d to at most
-  // max(d, min(2 * thr, 2^32 - 1))
-  a_warmup_median_pull :
+  a_warmup_reject :
   assert property (@(posedge clk) disable iff (rst)
-      resp_valid && sample_pending && sample_warm && gate_cfg == cfg_before |->
-      median_move <= (thr_before + 1) / 2 && -median_move <= (thr_before + 1) / 2);
+      warm_done && a_before > thr_before |-> !resp_accept);
 
-  a_warmup_dev_pull :
+  // A rejected warm-up sample that does not complete a real step leaves o and c alone
+  a_warmup_reject_mean :
   assert property (@(posedge clk) disable iff (rst)
-      resp_valid && sample_pending && sample_warm && gate_cfg == cfg_before |->
-      longint'(dev_rec[sample_port]) <= limit_before ||
-      dev_rec[sample_port] <= dev_before);
+      warm_done && a_before > thr_before && !resp_real_step |->
+      mean_rec[sample_port] == mean_before && count_rec[sample_port] == count_before);
+
+  a_warmup_reject_step :
+  assert property (@(posedge clk) disable iff (rst)
+      warm_done && a_before > thr_before && !resp_real_step |->
+      median_move == step_before && longint'(dev_rec[sample_port]) == dev_judged);
+
+  a_warmup_accept :
+  assert property (@(posedge clk) disable iff (rst)
+      warm_done && a_before <= thr_before |->
+      resp_accept && median_move == wrap(r_before >>> 2) &&
+      longint'(dev_rec[sample_port]) == dev_pull &&
+      longint'(count_rec[sample_port]) == count_next);
+
+  // A real step re-centres the record on its sample, in warm-up as after it
+  a_real_step_record :
+  assert property (@(posedge clk) disable iff (rst)
+      resp_valid && sample_pending && resp_real_step |->
+      median_rec[sample_port] == value_before && mean_rec[sample_port] == value_before &&
+      count_rec[sample_port] == '0 && warm_rec[sample_port] == 8'd1);
 
   // Cover points
-  c_warmup_at_limit :
+  c_warmup_rejected :
   cover property (@(posedge clk) disable iff (rst)
-      resp_valid && sample_pending && sample_warm &&
-      (median_move >= limit_before / 4 || -median_move >= limit_before / 4) &&
-      limit_before > 0);
+      resp_valid && sample_pending && sample_warm && !resp_accept);
+
+  c_warmup_real_step :
+  cover property (@(posedge clk) disable iff (rst)
+      resp_valid && sample_pending && sample_warm && resp_real_step);
 
   c_rejected :
   cover property (@(posedge clk) disable iff (rst) resp_valid && !resp_accept);

@@ -117,17 +117,14 @@ module dnd_outlier_gate #(
   logic signed [OFS_W-1:0] y4;
   logic signed [OFS_W-1:0] z4;
   logic [DIST_W-1:0] thr4;
-  logic [DIST_W-1:0] limit4;
   logic [MEAN_SHIFT_W-1:0] mean_shift4;
 
-  // Stage 5, magnitudes, the limited warm-up pull and the mean step
+  // Stage 5, magnitudes and the mean step
   logic signed [OFS_W-1:0] mean_step5;
   logic [DIST_W-1:0] a5;
   logic [DIST_W-1:0] b5;
   logic b_far5;
-  logic r_neg5;
-  logic signed [OFS_W-1:0] r_limited5;
-  logic [DIST_W-1:0] a_limited5;
+  logic signed [OFS_W-1:0] r5;
   logic [DIST_W-1:0] thr5;
 
   // Stage 6, compares
@@ -199,9 +196,6 @@ module dnd_outlier_gate #(
   logic signed [OFS_W-1:0] mean_pipe[STAGE_DIFF:STAGE_MAGNITUDE];
 
   logic kd_over_floor;
-  logic r_above;
-  logic r_below;
-  logic signed [DIST_W:0] limit_neg;
   logic signed [OFS_W-1:0] quarter_r;
   logic [DIST_W-1:0] dev_floor;
   logic [DIST_W-1:0] dev_eighth;
@@ -213,13 +207,8 @@ module dnd_outlier_gate #(
   logic joins_run;
   logic new_anchor;
   logic is_start8;
-  logic is_warmup8;
+  logic warm_accept8;
   logic mean_restart8;
-
-  // 2 * x held at 2^32 - 1
-  function automatic logic [DIST_W-1:0] twice_sat(input logic [DIST_W-1:0] x);
-    return x[DIST_W-1] ? DIST_MAX : {x[DIST_W-2:0], 1'b0};
-  endfunction
 
   assign req_index  = gate.req_port[PORT_INDEX_W-1:0];
   assign mean_index = gate.mean_port[PORT_INDEX_W-1:0];
@@ -329,18 +318,16 @@ module dnd_outlier_gate #(
     kd3   <= {kd_hi2 + PART_W'(kd_lo2[PART_W-1:HALF_W]), kd_lo2[HALF_W-1:0]};
   end
 
-  // Stage 4: wrap, threshold max(min(K*d >> 2, 2^32 - 1), floor) and the warm-up limit
-  // min(2 * thr, 2^32 - 1)
+  // Stage 4: wrap, threshold max(min(K*d >> 2, 2^32 - 1), floor)
   assign kd_scaled = (kd3[PROD_W-1:DIST_W+K_FRAC_W] != '0) ? DIST_MAX :
       kd3[DIST_W+K_FRAC_W-1:K_FRAC_W];
   assign kd_over_floor = kd_scaled > csr.gate_cfg.floor;
 
   always_ff @(posedge clk) begin
-    x4 <= {wrap_hi(x_hi3), x_lo3};
-    y4 <= {wrap_hi(y_hi3), y_lo3};
-    z4 <= {wrap_hi(z_hi3), z_lo3};
+    x4   <= {wrap_hi(x_hi3), x_lo3};
+    y4   <= {wrap_hi(y_hi3), y_lo3};
+    z4   <= {wrap_hi(z_hi3), z_lo3};
     thr4 <= kd_over_floor ? kd_scaled : csr.gate_cfg.floor;
-    limit4 <= kd_over_floor ? twice_sat(kd_scaled) : twice_sat(csr.gate_cfg.floor);
   end
 
   // Stage 4: mean shift g = min(floor(log2(c + 1)), 5)
@@ -360,32 +347,20 @@ module dnd_outlier_gate #(
     end
   end
 
-  // Stage 5: magnitudes, warm-up r and a limited to [-l, l]
-  assign r_above   = !x4[OFS_W-1] && (x4[OFS_W-1:DIST_W] != '0 || x4[DIST_W-1:0] > limit4);
-  assign r_below   = x4[OFS_W-1] && (x4[OFS_W-1:DIST_W] != '1 || x4[DIST_W-1:0] <= ~limit4);
-  assign limit_neg = -$signed({1'b0, limit4});
-
+  // Stage 5: magnitudes
   always_ff @(posedge clk) begin
     a5 <= abs_sat(x4);
     b5 <= abs_sat(y4);
     b_far5 <= beyond_dist(y4);
-    r_neg5 <= x4[OFS_W-1];
-    if (r_above) begin
-      r_limited5 <= OFS_W'(limit4);
-    end else if (r_below) begin
-      r_limited5 <= OFS_W'(limit_neg);
-    end else begin
-      r_limited5 <= x4;
-    end
-    a_limited5 <= (r_above || r_below) ? limit4 : abs_sat(x4);
+    r5 <= x4;
     thr5 <= thr4;
     mean_step5 <= z4 >>> mean_shift4;
   end
 
-  // Stage 6: judge, median step s = min(a, max(d >> 3, 1)), warm-up m + (r_l >>> 2)
+  // Stage 6: judge, median step s = min(a, max(d >> 3, 1)), warm-up m + (r >>> 2)
   assign dev_eighth = dev_pipe[STAGE_MAGNITUDE] >> MED_SHIFT;
   assign dev_floor  = (dev_eighth == '0) ? DIST_ONE : dev_eighth;
-  assign quarter_r  = r_limited5 >>> WARM_SHIFT;
+  assign quarter_r  = r5 >>> WARM_SHIFT;
 
   always_ff @(posedge clk) begin
     reject6 <= a5 > thr5;
@@ -393,10 +368,10 @@ module dnd_outlier_gate #(
     step6   <= (a5 < dev_floor) ? a5 : dev_floor;
     a_gt_d6 <= a5 > dev_pipe[STAGE_MAGNITUDE];
     a_lt_d6 <= a5 < dev_pipe[STAGE_MAGNITUDE];
-    diff6   <= DIFF_W'(a_limited5) - DIFF_W'(dev_pipe[STAGE_MAGNITUDE]);
+    diff6   <= DIFF_W'(a5) - DIFF_W'(dev_pipe[STAGE_MAGNITUDE]);
     wm_lo6  <= LO_SUM_W'(median_pipe[STAGE_MAGNITUDE][SEG_W-1:0]) + LO_SUM_W'(quarter_r[SEG_W-1:0]);
     wm_hi6  <= hi_ext(median_pipe[STAGE_MAGNITUDE]) + hi_ext(quarter_r);
-    r_neg6  <= r_neg5;
+    r_neg6  <= r5[OFS_W-1];
   end
 
   // Stage 6: mean sum o + (wrap(e - o) >>> g)
@@ -472,7 +447,7 @@ module dnd_outlier_gate #(
   assign new_anchor = reject8 && (run_pipe[STAGE_STEP_HIGH] == '0 ||
       (!join8 && (run_pipe[STAGE_STEP_HIGH] < RUN_W'(2) || miss_pipe[STAGE_STEP_HIGH])));
   assign is_start8 = start_pipe[STAGE_STEP_HIGH];
-  assign is_warmup8 = warmup_pipe[STAGE_STEP_HIGH];
+  assign warm_accept8 = warmup_pipe[STAGE_STEP_HIGH] && !reject8;
 
   always_ff @(posedge clk) begin
     port9 <= port_pipe[STAGE_STEP_HIGH];
@@ -486,7 +461,7 @@ module dnd_outlier_gate #(
       miss9 <= 1'b0;
       accept9 <= 1'b1;
       live9 <= 1'b1;
-    end else if (is_warmup8) begin
+    end else if (warm_accept8) begin
       median9 <= wm8;
       dev9 <= dev_warm8;
       run9 <= '0;
@@ -523,9 +498,9 @@ module dnd_outlier_gate #(
     end
   end
 
-  // Stage 9: offset mean, set to e by a start or a real step, else moved by a sample
-  // within the threshold
-  assign mean_restart8 = is_start8 || (!is_warmup8 && joins_run && run_hits_len);
+  // Stage 9: offset mean, set to e by a start or a real step, else moved by an accepted
+  // sample
+  assign mean_restart8 = is_start8 || (joins_run && run_hits_len);
 
   always_ff @(posedge clk) begin
     mean_write9 <= mean_restart8 || !reject8;

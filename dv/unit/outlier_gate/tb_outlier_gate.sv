@@ -1,5 +1,5 @@
-// Outlier gate unit bench: the model's vector file, the delayed-message runs and the
-// warm-up limit edges, checked against a tracker model of its own
+// Outlier gate unit bench: the model's vector file and directed warm-up runs, checked
+// against a tracker model of its own
 module tb_outlier_gate #(
     parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
 );
@@ -202,7 +202,6 @@ module tb_outlier_gate #(
     longint a = min_value(abs_value(r), DistMax);
     longint dev = ref_dev[port];
     longint thr = max_value(min_value((cfg_k * dev) >> 2, DistMax), cfg_floor);
-    longint limit = min_value(2 * thr, DistMax);
     longint step;
     bit start = ref_warm[port] == 0;
     int shift;
@@ -216,19 +215,19 @@ module tb_outlier_gate #(
       ref_run[port] = 0;
       ref_miss[port] = 1'b0;
       ref_known[port] = 1'b1;
-    end else if (ref_warm[port] < cfg_warmup) begin
-      ref_median[port] = wrap(ref_median[port] + (max_value(-limit, min_value(r, limit)) >>> 2));
-      dev = dev + ((min_value(a, limit) - dev) >>> 2);
-      ref_run[port] = 0;
-      ref_miss[port] = 1'b0;
     end else begin
       accept = a <= thr;
       live   = accept;
-      step   = min_value(a, max_value(dev >> 3, 1));
-      if (r > 0) ref_median[port] = wrap(ref_median[port] + step);
-      else if (r < 0) ref_median[port] = wrap(ref_median[port] - step);
-      if (a > dev) dev = dev + max_value(dev >> 4, 1);
-      else if (a < dev) dev = dev - (dev >> 4);
+      if (accept && ref_warm[port] < cfg_warmup) begin
+        ref_median[port] = wrap(ref_median[port] + (r >>> 2));
+        dev = dev + ((a - dev) >>> 2);
+      end else begin
+        step = min_value(a, max_value(dev >> 3, 1));
+        if (r > 0) ref_median[port] = wrap(ref_median[port] + step);
+        else if (r < 0) ref_median[port] = wrap(ref_median[port] - step);
+        if (a > dev) dev = dev + max_value(dev >> 4, 1);
+        else if (a < dev) dev = dev - (dev >> 4);
+      end
 
       // Runs of rejected samples
       if (accept) begin
@@ -264,7 +263,7 @@ module tb_outlier_gate #(
     if (start || real_step) begin
       ref_mean[port]  = e;
       ref_count[port] = 0;
-    end else if (a <= thr) begin
+    end else if (accept) begin
       shift = 0;
       while (shift < 5 && (ref_count[port] + 1) >> (shift + 1) != 0) shift++;
       ref_mean[port]  = wrap(ref_mean[port] + (wrap(e - ref_mean[port]) >>> shift));
@@ -272,11 +271,9 @@ module tb_outlier_gate #(
     end
   endfunction
 
-  // Sample of the delayed-message runs, checked against the bench's model
-  task automatic checked_sample(input int port, input longint e, output longint mean);
-    logic accept;
-    logic live;
-    logic real_step;
+  // Directed sample, checked against the bench's model
+  task automatic checked_sample(input int port, input longint e, output longint mean,
+                                output logic accept, output logic live, output logic real_step);
     bit   ref_accept;
     bit   ref_live;
     bit   ref_real_step;
@@ -301,16 +298,19 @@ module tb_outlier_gate #(
     checks++;
   endtask
 
-  // late_count messages 3 us off, either way, in a row from sample number late_at of a
-  // restarted record. The mean must stay within MeanTolerance of the on-time value from
-  // sample number from_sample on.
-  task automatic delayed_run(input int port, input int late_at, input int late_count,
-                             input int from_sample);
+  // Late messages at samples late_at, late_at + 1 and so on of a restarted record, each
+  // off by its entry of delays, all either way. Every late message but a starting one
+  // must be rejected. The mean must stay within MeanTolerance of the on-time value from
+  // sample number from_sample on. step_at gives the first sample that completed a real
+  // step, 0 for none.
+  task automatic delayed_run(input int port, input int late_at, input longint delays[$],
+                             input int from_sample, output int step_at);
     longint centre = wrap(longint'({$urandom(), $urandom()}));
-    longint delay = ($urandom_range(0, 1) == 0) ? Delay : -Delay;
+    longint sign = ($urandom_range(0, 1) == 0) ? 1 : -1;
     longint mean;
     longint distance;
     longint worst = 0;
+    bit     late;
     logic   accept;
     logic   live;
     logic   real_step;
@@ -318,16 +318,20 @@ module tb_outlier_gate #(
     // An earlier life of the record, 5 us away
     for (int n = 1; n <= 20; n++) begin
       place = $sformatf("port %0d, earlier sample %0d", port, n);
-      checked_sample(port, wrap(centre + 5000 * Ns), mean);
+      checked_sample(port, wrap(centre + 5000 * Ns), mean, accept, live, real_step);
     end
     request(GATE_RESTART, port, 0, accept, live, real_step);
     model_restart(port);
 
+    step_at = 0;
     for (int n = 1; n <= DelayedRunSamples; n++) begin
       longint e = wrap(centre + longint'($urandom_range(0, 2 * Jitter)) - Jitter);
-      if (n >= late_at && n < late_at + late_count) e = wrap(e - delay);
-      place = $sformatf("port %0d, %0d late from %0d, sample %0d", port, late_count, late_at, n);
-      checked_sample(port, e, mean);
+      late = n >= late_at && n < late_at + delays.size();
+      if (late) e = wrap(e - sign * delays[n-late_at]);
+      place = $sformatf("port %0d, %0d late from %0d, sample %0d", port, delays.size(), late_at, n);
+      checked_sample(port, e, mean, accept, live, real_step);
+      if (late && n > 1 && accept !== 1'b0) mismatch("accept of a late message", 0, accept);
+      if (real_step === 1'b1 && step_at == 0) step_at = n;
       distance = abs_value(wrap(mean - centre));
       if (n >= from_sample) begin
         worst = max_value(worst, distance);
@@ -337,7 +341,7 @@ module tb_outlier_gate #(
       end
     end
     $display("%0d late from sample %0d on port %0d: mean at most %0d raw off from sample %0d on",
-             late_count, late_at, port, worst, from_sample);
+             delays.size(), late_at, port, worst, from_sample);
   endtask
 
   // Register defaults, with the given K and floor
@@ -353,32 +357,56 @@ module tb_outlier_gate #(
   endtask
 
   task automatic delayed_runs(string test);
+    int     burst_starts[] = '{2, 3, 4, 9, 10, 11, 12, 13};
+    longint delays[$];
+    int     step_at;
+
     apply_reset();
     model_reset();
     program_gate(DefaultK, DefaultFloor);
 
-    // Up to three late messages in a row in warm-up lie beyond thr and leave the mean alone
+    // Late messages in warm-up, alone, two or three alike in a row, and bursts of four
+    // whose delays never agree within the tolerance, the last one only 345 ns late. The
+    // bursts start early in warm-up and within the source's own warm-up (9th message on).
     if (test inside {"warmup_delayed", "all", "latency"}) begin
-      for (int late_at = 2; late_at <= 6; late_at++) begin
-        delayed_run(late_at % NUM_PORTS, late_at, 1, 1);
+      for (int late_at = 2; late_at < DefaultWarmup; late_at++) begin
+        delayed_run(late_at % NUM_PORTS, late_at, '{Delay}, 1, step_at);
+        if (step_at != 0) mismatch("sample of a real step", 0, step_at);
       end
-      for (int late_count = 2; late_count <= 3; late_count++) begin
-        delayed_run(late_count % NUM_PORTS, late_count, late_count, 1);
+      for (int late_count = 2; late_count < DefaultRunLen; late_count++) begin
+        delays.delete();
+        repeat (late_count) delays.push_back(Delay);
+        for (int late_at = 2; late_at < DefaultWarmup; late_at += 7) begin
+          delayed_run(late_at % NUM_PORTS, late_at, delays, 1, step_at);
+          if (step_at != 0) mismatch("sample of a real step", 0, step_at);
+        end
+      end
+      foreach (burst_starts[index]) begin
+        delayed_run(burst_starts[index] % NUM_PORTS, burst_starts[index],
+                    '{3853 * Ns, 3197 * Ns, 3600 * Ns, 345 * Ns}, 1, step_at);
+        if (step_at != 0) mismatch("sample of a real step", 0, step_at);
       end
     end
 
-    // A late first sample only holds the place. With the register defaults thr widens to
-    // reach the on-time samples, and the seventh sample is the first that counts.
+    // A late first sample only holds the place. The on-time samples after it are rejected
+    // and re-centre the record as a real step at the run length, whose sample is the mean
+    // from then on.
     if (test inside {"first_delayed", "all", "latency"}) begin
-      delayed_run(1, 1, 1, 7);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        delayed_run(port, 1, '{Delay}, DefaultRunLen + 1, step_at);
+        if (step_at != DefaultRunLen + 1) begin
+          mismatch("sample of the real step", DefaultRunLen + 1, step_at);
+        end
+      end
     end
   endtask
 
-  // Warm-up samples one below, at and one beyond the limit 2 * thr, on either side of
-  // m, formed from the bench's record. The second pass gives an odd K and floor.
-  task automatic limit_edges();
+  // Warm-up samples one below, at and one beyond thr, on either side of m, formed from the
+  // bench's record. The sample is accepted exactly when it is within thr. The second pass
+  // gives an odd K and floor.
+  task automatic threshold_edges();
     longint mean;
-    longint limit;
+    longint thr;
     longint offset;
     logic   accept;
     logic   live;
@@ -393,14 +421,69 @@ module tb_outlier_gate #(
         request(GATE_RESTART, port, 0, accept, live, real_step);
         model_restart(port);
         place = $sformatf("pass %0d, port %0d, start", pass, port);
-        checked_sample(port, wrap(longint'({$urandom(), $urandom()})), mean);
+        checked_sample(port, wrap(longint'({$urandom(), $urandom()})), mean, accept, live,
+                       real_step);
         for (int n = 2; n < DefaultWarmup; n++) begin
-          limit = min_value(
-              2 * max_value(min_value((cfg_k * ref_dev[port]) >> 2, DistMax), cfg_floor), DistMax);
-          offset = limit + longint'((n + port) % 3) - 1;
-          if ((n + pass) % 2 == 0) offset = -offset;
+          thr = max_value(min_value((cfg_k * ref_dev[port]) >> 2, DistMax), cfg_floor);
+          offset = thr + longint'((n + port) % 3) - 1;
           place = $sformatf("pass %0d, port %0d, sample %0d", pass, port, n);
-          checked_sample(port, wrap(ref_median[port] + offset), mean);
+          checked_sample(port, wrap(ref_median[port] + (((n + pass) % 2 == 0) ? -offset : offset)),
+                         mean, accept, live, real_step);
+          if (accept !== (offset <= thr)) mismatch("accept at the threshold", offset <= thr, accept);
+        end
+      end
+    end
+  endtask
+
+  // A real step of 1 us completed in warm-up, alone and with a message 3 us late inside
+  // its run, which misses the anchor and leaves the run standing. The step's sample
+  // becomes the mean, and the on-time samples at the new offset are accepted after it.
+  task automatic warmup_steps();
+    longint centre;
+    longint e;
+    longint mean;
+    logic   accept;
+    logic   live;
+    logic   real_step;
+    int     step_sample;
+
+    apply_reset();
+    model_reset();
+    program_gate(DefaultK, DefaultFloor);
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        centre = wrap(longint'({$urandom(), $urandom()}));
+        request(GATE_RESTART, port, 0, accept, live, real_step);
+        model_restart(port);
+        for (int n = 1; n <= 3; n++) begin
+          place = $sformatf("pass %0d, port %0d, on-time sample %0d", pass, port, n);
+          checked_sample(port, wrap(centre + longint'($urandom_range(0, 2 * Jitter)) - Jitter),
+                         mean, accept, live, real_step);
+          if (accept !== 1'b1) mismatch("accept of an on-time sample", 1, accept);
+        end
+
+        centre = wrap(centre + 1000 * Ns);
+        step_sample = DefaultRunLen + pass;
+        for (int n = 1; n <= step_sample; n++) begin
+          e = wrap(centre + longint'($urandom_range(0, 2 * Jitter)) - Jitter);
+          if (pass == 1 && n == 3) e = wrap(e + 3000 * Ns);
+          place = $sformatf("pass %0d, port %0d, step sample %0d", pass, port, n);
+          checked_sample(port, e, mean, accept, live, real_step);
+          if (accept !== 1'b0) mismatch("accept of a step sample", 0, accept);
+          if (live !== (n > 1 && !(pass == 1 && n == 3))) begin
+            mismatch("live of a step sample", n > 1 && !(pass == 1 && n == 3), live);
+          end
+          if (real_step !== (n == step_sample)) begin
+            mismatch("real_step", n == step_sample, real_step);
+          end
+        end
+        if (mean !== e) mismatch("mean after the real step", e, mean);
+
+        for (int n = 1; n < DefaultWarmup; n++) begin
+          place = $sformatf("pass %0d, port %0d, sample %0d after the step", pass, port, n);
+          checked_sample(port, wrap(centre + longint'($urandom_range(0, 2 * Jitter)) - Jitter),
+                         mean, accept, live, real_step);
+          if (accept !== 1'b1) mismatch("accept after the step", 1, accept);
         end
       end
     end
@@ -557,7 +640,8 @@ module tb_outlier_gate #(
     $fclose(fd);
 
     if (test inside {"warmup_delayed", "first_delayed", "all", "latency"}) delayed_runs(test);
-    if (test inside {"warmup_edge", "all", "latency"}) limit_edges();
+    if (test inside {"warmup_edge", "all", "latency"}) threshold_edges();
+    if (test inside {"warmup_step", "all", "latency"}) warmup_steps();
 
     $display("outlier gate: test %s, %0d requests, %0d checks, %0d mismatches", test, requests,
              checks, errors);
