@@ -37,8 +37,10 @@ g' and no integral term: I stays as it is, and F = F_nom + (I >>> 32) + P_g'(u) 
 clamp above. I is the only state that carries frequency from one update to the next, so
 the switch leaves in it the frequency that the loop has integrated, and nothing derived
 from the phase error of the moment. The proportional term is a phase correction, which
-takes the new gain at once, and the loop's phase does not move at the switch. After reset I = 0
-and the last input is 0.
+takes the new gain at once, and the loop's phase does not move at the switch. While the
+loop still pulls in a frequency offset, P also carries part of that frequency, which a
+switch would drop, so the servo locks only once the loop has stopped pulling in (see
+Servo, Lock and unlock). After reset I = 0 and the last input is 0.
 
 .. list-table::
    :header-rows: 1

@@ -158,7 +158,7 @@ address    name              access  reset         contents
 0x07C      KI_TRK            RW      0             tracking integral gain
 0x080      CLAMP             RW      0x15D8_67C4   [28:0] frequency clamp, LSB
 0x084      LOCK_THR          RW      0x0014_0000   lock threshold, 16.16 ns (20 ns)
-0x088      LOCK_COUNT        RW      16            [15:0] updates under LOCK_THR for TRACK
+0x088      LOCK_COUNT        RW      16            [15:0] samples per lock block
 0x08C      UNLOCK_THR        RW      0x0064_0000   unlock threshold, 16.16 ns (100 ns)
 0x090      UNLOCK_COUNT      RW      4             [15:0] updates over UNLOCK_THR for ACQUIRE
 0x094      STEP_THR          RW      1000          step threshold, whole ns

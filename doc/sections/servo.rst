@@ -50,21 +50,48 @@ Message handling
      memory is cleared and the gain set is switched to acquisition without a bump
      (LOOP_SWITCH).
    * an accepted sample updates the loop with u and the gains of the current mode, and
-     the new frequency word is handed to the counter. The lock counter then runs: in
-     ACQUIRE, |u| below the lock threshold adds one to a run and anything else clears
-     it, and a run of the lock count moves the mode to TRACK. In TRACK, |u| above the
-     unlock threshold adds one to a run and anything else clears it, and a run of the
-     unlock count moves the mode to ACQUIRE (lock lost). Counts of 0 and 1 both act on
-     the first qualifying sample. The run is cleared on every mode change, so a switchover
-     in ACQUIRE or TRACK keeps it. Each of these mode changes is a LOOP_SWITCH to the
-     new gain set right after the update, which leaves the integrator as it is and applies
-     the new gains to the last input (see Loop filter). In TRACK, the integrator
-     after the update is also a holdover sample (sample_valid), except on the update
-     that loses the lock, where the memory is cleared instead. Every loop response, of
-     any operation, has its word handed to the counter, in the order of the responses.
-     The switch is requested in the cycle after the update's response, while the counter
-     takes the update's word, and its own word follows once that transfer is done.
+     the new frequency word is handed to the counter. The lock detector then takes the
+     sample (see Lock and unlock below), and a mode change it decides is a LOOP_SWITCH
+     to the new gain set right after the update, which leaves the integrator as it is
+     and applies the new gains to the last input (see Loop filter). In TRACK, the
+     integrator after the update is also a holdover sample (sample_valid), except on the
+     update that loses the lock, where the memory is cleared instead. Every loop
+     response, of any operation, has its word handed to the counter, in the order of the
+     responses. The switch is requested in the cycle after the update's response, while
+     the counter takes the update's word, and its own word follows once that transfer is
+     done.
    * a rejected sample is counted (outlier) and changes nothing else.
+
+Lock and unlock
+~~~~~~~~~~~~~~~
+
+In ACQUIRE the lock detector looks at the accepted samples of the current source in
+blocks of n = max(LOCK_COUNT, 1). A sample with |u| below LOCK_THR joins the block,
+adding one to its count and u to its sum S. A sample with |u| at or above LOCK_THR
+empties the block and clears the pass flag. When the block holds n samples it ends, and
+it passes when 16·|S| ≤ n·LOCK_THR, that is, when the mean of its u is within
+LOCK_THR / 16. If the previous block passed too, the mode moves to TRACK. Otherwise the
+pass flag takes this block's result and an empty block begins. So the earliest lock is
+on the 2n-th sample of ACQUIRE. LOCK_THR and LOCK_COUNT are read with each sample, so
+after a write a block ends on the first sample whose count reaches the new n, and it is
+judged with the LOCK_THR of that sample.
+
+We test the mean because the switch to the tracking gains keeps the integrator and
+drops the part of the frequency that the acquisition gain's proportional term carries
+(see Loop filter). While the loop still pulls in a frequency offset, u keeps one sign
+and that part is a real frequency, which the narrow tracking loop would then have to
+integrate again. The sum S is also the integrator's movement over the block divided by
+Ki, so a passing block says that the loop has stopped pulling in. The second block rules
+out the rising start of a pull-in from a small offset, whose first block can pass by its
+jitter alone. In a steady lock the mean only holds the lock back by a block or two.
+With the acceptance setting (32,768 updates per second, a master at +40 ppm, the
+recommended gains and the reset LOCK_THR and LOCK_COUNT) the lock comes about 160
+updates after the first selection.
+
+In TRACK, |u| above UNLOCK_THR adds one to a run and anything else clears it, and a run
+of UNLOCK_COUNT (0 counts as 1) moves the mode to ACQUIRE (lock lost). The block, its
+pass flag and the run are cleared on every mode change, so a switchover in ACQUIRE or
+TRACK keeps them.
 
 Message boundary actions
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -105,10 +132,9 @@ then looks again before taking the next message.
      PBO = PBO + wrap(o_B - o_A). The mode is unchanged.
 
    Here o_A and o_B are the offset means of the old and the new port's trackers (see
-   Outlier gate). They take no sample beyond the gate's threshold, in warm-up either, and a
-   sample beyond it widens the warm-up threshold only by a bounded factor, so delayed
-   messages stay out of a build-out (up to three in a row at the reset settings), and
-   they average the arrival jitter over up to 32 samples. A port proposed after few samples gives a build-out as noisy as
+   Outlier gate). They take only the samples that the gate accepts, in warm-up too, so
+   delayed messages stay out of a build-out, and they average the arrival jitter over up
+   to 32 samples. A port proposed after few samples gives a build-out as noisy as
    those few samples, so a larger QUALIFY gives a quieter build-out.
 
    sel.commit is raised in the cycle in which the servo reads the proposal, so the commit

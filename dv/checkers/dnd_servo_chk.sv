@@ -1,4 +1,4 @@
-// Servo handshakes, one request at a time on each unit, and mode invariants
+// Servo handshakes, one request at a time on each unit, mode invariants and the lock rule
 module dnd_servo_chk #(
     parameter int NUM_PORTS = dnd_pkg::NUM_PORTS
 ) (
@@ -35,7 +35,15 @@ module dnd_servo_chk #(
     input logic sample_valid,
     input logic freeze,
     input logic clear,
-    input dnd_pkg::pbo_t pbo
+    input dnd_pkg::pbo_t pbo,
+    input logic lock_sample,
+    input logic lock_count_en,
+    input logic signed [dnd_pkg::U_W-1:0] u,
+    input logic [dnd_pkg::DIST_W-1:0] lock_thr,
+    input logic [dnd_pkg::LOCK_COUNT_W-1:0] lock_count,
+    input logic [dnd_pkg::LOCK_COUNT_W-1:0] block_count,
+    input logic signed [dnd_pkg::DIST_W+dnd_pkg::LOCK_COUNT_W:0] block_sum,
+    input logic block_passed
 );
   import dnd_pkg::FREQ_W;
   import dnd_pkg::NS_PER_SEC;
@@ -43,9 +51,12 @@ module dnd_servo_chk #(
   import dnd_pkg::MODE_ACQUIRE;
   import dnd_pkg::MODE_TRACK;
   import dnd_pkg::MODE_HOLDOVER;
+  import dnd_pkg::loop_mode_e;
 
   localparam int SERVICE_LIMIT = 64;
   localparam int WORST_MESSAGE = 51;
+  // The lock decision is read five cycles or more after the last gate request cycle
+  localparam int LOCK_SETTLE = 5;
 
   logic pd_busy;
   logic gate_busy;
@@ -73,6 +84,75 @@ module dnd_servo_chk #(
         end
         if (!(freq_valid && !freq_ready)) begin
           message_cycles <= message_cycles + 1;
+        end
+      end
+    end
+  end
+
+  // Lock rule of the specification on 64-bit integers. u and the lock registers are taken
+  // at the gate request, and every count_en in ACQUIRE takes that sample into the block.
+  loop_mode_e mode_q;
+  longint lock_u;
+  longint sampled_thr;
+  longint sampled_count;
+  longint u_size;
+  longint block_size;
+  longint next_sum;
+  int ref_count;
+  longint ref_sum;
+  logic ref_passed;
+  logic ref_joins;
+  logic ref_ends;
+  logic ref_pass;
+  logic ref_lock;
+  int block_limit;
+  int since_sample;
+
+  assign u_size = (lock_u < 0) ? -lock_u : lock_u;
+  assign block_size = (sampled_count == 0) ? 1 : sampled_count;
+  assign next_sum = ref_sum + lock_u;
+  assign ref_joins = u_size < sampled_thr;
+  assign ref_ends = longint'(ref_count) + 1 >= block_size;
+  assign ref_pass = 16 * ((next_sum < 0) ? -next_sum : next_sum) <= block_size * sampled_thr;
+  assign ref_lock = ref_joins && ref_ends && ref_pass && ref_passed;
+
+  always_ff @(posedge clk) begin
+    if (lock_sample) begin
+      lock_u <= longint'(u);
+      sampled_thr <= longint'(lock_thr);
+      sampled_count <= longint'(lock_count);
+    end
+    if (rst) begin
+      mode_q <= dnd_pkg::MODE_FREE_RUN;
+      ref_count <= 0;
+      ref_sum <= 0;
+      ref_passed <= 1'b0;
+      block_limit <= 1;
+      since_sample <= LOCK_SETTLE;
+    end else begin
+      mode_q <= mode;
+      if (lock_sample) begin
+        since_sample <= 1;
+      end else if (since_sample < LOCK_SETTLE) begin
+        since_sample <= since_sample + 1;
+      end
+      if (mode != mode_q) begin
+        ref_count <= 0;
+        ref_sum <= 0;
+        ref_passed <= 1'b0;
+      end else if (lock_count_en && mode == MODE_ACQUIRE) begin
+        block_limit <= int'(block_size);
+        if (!ref_joins) begin
+          ref_count <= 0;
+          ref_sum <= 0;
+          ref_passed <= 1'b0;
+        end else if (ref_ends) begin
+          ref_count <= 0;
+          ref_sum <= 0;
+          ref_passed <= ref_pass;
+        end else begin
+          ref_count <= ref_count + 1;
+          ref_sum   <= next_sum;
         end
       end
     end
@@ -167,6 +247,30 @@ module dnd_servo_chk #(
 
   a_update_port_built :
   assert property (@(posedge clk) disable iff (rst) upd_valid |-> int'(upd_port) < NUM_PORTS);
+
+  // Lock rule
+  a_track_on_lock :
+  assert property (@(posedge clk) disable iff (rst) mode == MODE_TRACK && $past(
+      mode
+  ) != MODE_TRACK |-> $past(
+      mode == MODE_ACQUIRE && lock_count_en && ref_lock
+  ))
+  else $error("servo: TRACK entered without a lock decision");
+
+  a_lock_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      lock_count_en && mode == MODE_ACQUIRE && mode == mode_q && ref_lock |=> mode == MODE_TRACK);
+
+  a_block_below_size :
+  assert property (@(posedge clk) disable iff (rst) int'(block_count) < block_limit);
+
+  a_block_follows_rule :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(block_count) == ref_count && longint'(block_sum) == ref_sum &&
+      block_passed == ref_passed);
+
+  a_lock_settled :
+  assert property (@(posedge clk) disable iff (rst) lock_count_en |-> since_sample >= LOCK_SETTLE);
 
   // Cover points
   c_track_locked :

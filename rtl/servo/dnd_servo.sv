@@ -252,7 +252,7 @@ module dnd_servo #(
       sel.state[queue_index] != PORT_DISABLED &&
       queue_time.msg_type == MSG_TIME;
 
-  // Lock run: counted after an update, cleared on a mode change
+  // Lock blocks and unlock run: counted after an update, cleared on a mode change
   assign lock_count_en = state == ST_LOOP_WAIT && (loop.resp_valid || switch_early) &&
       loop_return == RET_LOCK;
 

@@ -1,10 +1,10 @@
-// Servo thresholds and own quality. We compare |u| of each sample with the lock and unlock
-// thresholds and count the run of qualifying updates, so the sequencer knows when an update
-// reaches the lock or unlock count, and we compare |x| of a step candidate with the step
-// threshold. We also derive the quality of our own broadcasts from the mode, the last
-// quality of the source and the holdover ring fill.
+// Servo thresholds and own quality. In ACQUIRE we collect the accepted samples of the source
+// in blocks of max(lock_count, 1) and raise lock_reached when a full block's mean of u is
+// within lock_thr / 16 and the block before it passed too. In TRACK we count the run of
+// samples above unlock_thr. We also compare |x| of a step candidate with the step threshold
+// and derive the quality of our own broadcasts from the mode and the holdover ring fill.
 module dnd_servo_lock #(
-    parameter int LOCK_RUN_W  = 16,
+    parameter int COUNT_W     = dnd_pkg::LOCK_COUNT_W,
     parameter int HOLD_FILL_W = dnd_pkg::HOLD_FILL_W
 ) (
     input logic clk,
@@ -13,8 +13,8 @@ module dnd_servo_lock #(
     input logic signed [dnd_pkg::U_W-1:0] u,
     input logic [dnd_pkg::DIST_W-1:0] lock_thr,
     input logic [dnd_pkg::DIST_W-1:0] unlock_thr,
-    input logic [LOCK_RUN_W-1:0] lock_count,
-    input logic [LOCK_RUN_W-1:0] unlock_count,
+    input logic [COUNT_W-1:0] lock_count,
+    input logic [COUNT_W-1:0] unlock_count,
     input logic sample_en,
     input logic count_en,
     input logic quality_en,
@@ -40,13 +40,45 @@ module dnd_servo_lock #(
   localparam logic [HOLD_FILL_W-1:0] RING_FULL = 6'd32;
   localparam logic [HOLD_FILL_W-1:0] RING_MIN = 6'd2;
 
-  logic [LOCK_RUN_W-1:0] lock_run;
+  // Block sum and limit. A joining u is below 2^32, so n·lock_thr fits in LIMIT_W bits and
+  // the signed sum in one bit more. Both run as a 32-bit low and a high segment.
+  localparam int LIMIT_W = DIST_W + COUNT_W;
+  localparam int SUM_W = LIMIT_W + 1;
+  localparam int LOW_W = DIST_W;
+  localparam int SUM_HI_W = SUM_W - LOW_W;
+  localparam int HALF_W = DIST_W / 2;
+  localparam int SCALE_W = 4;
+  localparam int SCALED_HI_W = SUM_HI_W + SCALE_W;
+
+  // Block, pass flag and unlock run
+  logic [COUNT_W-1:0] block_count;
+  logic signed [SUM_W-1:0] block_sum;
+  logic block_passed;
+  logic [COUNT_W-1:0] unlock_run;
   loop_mode_e mode_last;
-  logic [QUAL_W-1:0] last_quality;
+
+  // Decision pipeline
+  logic [COUNT_W-1:0] block_size;
+  logic [COUNT_W-1:0] size_q;
+  logic [DIST_W-1:0] thr_q;
   logic [DIST_W-1:0] u_mag;
   logic u_far;
   logic below_lock;
   logic above_unlock;
+  logic block_full;
+  logic u_negative;
+  logic [LOW_W:0] sum_lo;
+  logic [LOW_W-1:0] next_lo;
+  logic [SUM_HI_W-1:0] next_hi;
+  logic [DIST_W-1:0] part_lo;
+  logic [DIST_W-1:0] part_hi;
+  logic [LIMIT_W-1:0] limit;
+  logic [LOW_W:0] mag_lo;
+  logic [SUM_HI_W-1:0] mag_hi;
+  logic scaled_lo_within;
+  logic block_pass;
+
+  logic [QUAL_W-1:0] last_quality;
   logic [ABS_LO_W-1:0] abs_lo;
   logic [MAG_W-1:OFS_FRAC_W] magnitude;
 
@@ -57,22 +89,55 @@ module dnd_servo_lock #(
     return (sum > QUAL_SUM_W'(QUAL_CAP)) ? QUAL_CAP : sum[QUAL_W-1:0];
   endfunction
 
-  // |u| for the lock counter, exact beyond 32 bits
   assign u_mag = abs_sat(OFS_W'(u));
   assign u_far = beyond_dist(OFS_W'(u));
+  assign block_size = (lock_count == '0) ? COUNT_W'(1) : lock_count;
 
+  // u, the block and the registers hold from the gate request until count_en, at least 13
+  // cycles later, so only the first stage takes an enable and the four after it run free.
   always_ff @(posedge clk) begin
     if (sample_en) begin
       below_lock   <= u_mag < lock_thr;
       above_unlock <= u_far || u_mag > unlock_thr;
+      block_full   <= block_count + 1'b1 >= block_size;
+      u_negative   <= u[U_W-1];
+      sum_lo       <= {1'b0, block_sum[LOW_W-1:0]} + {1'b0, u[LOW_W-1:0]};
+      size_q       <= block_size;
+      thr_q        <= lock_thr;
     end
   end
 
-  assign lock_reached   = below_lock && lock_run + 1'b1 >= lock_count;
-  assign unlock_reached = above_unlock && lock_run + 1'b1 >= unlock_count;
+  // S + u, and n·lock_thr in two 16x16 products
+  always_ff @(posedge clk) begin
+    next_lo <= sum_lo[LOW_W-1:0];
+    next_hi <= block_sum[SUM_W-1:LOW_W] + {SUM_HI_W{u_negative}} + SUM_HI_W'(sum_lo[LOW_W]);
+    part_lo <= size_q * thr_q[HALF_W-1:0];
+    part_hi <= size_q * thr_q[DIST_W-1:HALF_W];
+  end
 
-  // Run of qualifying updates, cleared on a mode change and when the count is reached. A
-  // commit that keeps the mode keeps the run.
+  // |S + u| low segment and n·lock_thr
+  always_ff @(posedge clk) begin
+    mag_lo <= next_hi[SUM_HI_W-1] ? {1'b0, ~next_lo} + 1'b1 : {1'b0, next_lo};
+    limit[HALF_W-1:0] <= part_lo[HALF_W-1:0];
+    limit[LIMIT_W-1:HALF_W] <= part_hi + DIST_W'(part_lo[DIST_W-1:HALF_W]);
+  end
+
+  // |S + u| high segment, and the low 32 bits of 16·|S + u| against the limit
+  always_ff @(posedge clk) begin
+    mag_hi <= next_hi[SUM_HI_W-1] ? ~next_hi + SUM_HI_W'(mag_lo[LOW_W]) : next_hi;
+    scaled_lo_within <= {mag_lo[LOW_W-SCALE_W-1:0], SCALE_W'(0)} <= limit[LOW_W-1:0];
+  end
+
+  // 16·|S + u| <= n·lock_thr
+  always_ff @(posedge clk) begin
+    block_pass <= {mag_hi, mag_lo[LOW_W-1:LOW_W-SCALE_W]} < SCALED_HI_W'(limit[LIMIT_W-1:LOW_W]) ||
+        ({mag_hi, mag_lo[LOW_W-1:LOW_W-SCALE_W]} == SCALED_HI_W'(limit[LIMIT_W-1:LOW_W]) &&
+         scaled_lo_within);
+  end
+
+  assign lock_reached   = below_lock && block_full && block_pass && block_passed;
+  assign unlock_reached = above_unlock && unlock_run + 1'b1 >= unlock_count;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       mode_last <= MODE_FREE_RUN;
@@ -81,15 +146,34 @@ module dnd_servo_lock #(
     end
   end
 
+  // A mode change clears the block, the flag and the run. A commit that keeps the mode keeps
+  // them.
   always_ff @(posedge clk) begin
     if (rst) begin
-      lock_run <= '0;
+      block_count <= '0;
+      block_sum <= '0;
+      block_passed <= 1'b0;
+      unlock_run <= '0;
     end else if (mode != mode_last) begin
-      lock_run <= '0;
+      block_count <= '0;
+      block_sum <= '0;
+      block_passed <= 1'b0;
+      unlock_run <= '0;
     end else if (count_en && mode == MODE_ACQUIRE) begin
-      lock_run <= (below_lock && !lock_reached) ? lock_run + 1'b1 : '0;
+      if (!below_lock) begin
+        block_count <= '0;
+        block_sum <= '0;
+        block_passed <= 1'b0;
+      end else if (block_full) begin
+        block_count <= '0;
+        block_sum <= '0;
+        block_passed <= block_pass;
+      end else begin
+        block_count <= block_count + 1'b1;
+        block_sum   <= {next_hi, next_lo};
+      end
     end else if (count_en && mode == MODE_TRACK) begin
-      lock_run <= (above_unlock && !unlock_reached) ? lock_run + 1'b1 : '0;
+      unlock_run <= (above_unlock && !unlock_reached) ? unlock_run + 1'b1 : '0;
     end
   end
 

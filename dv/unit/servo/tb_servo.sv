@@ -18,6 +18,10 @@ module tb_servo #(
   localparam longint SEC_HALF_SPAN = longint'(1) <<< (SEC_W - 1);
   localparam longint U_MAX = (longint'(1) <<< (U_W - 1)) - 1;
   localparam longint U_MIN = -(longint'(1) <<< (U_W - 1));
+  // The lock mean bound is LOCK_THR / 16 = 312.5 ns, so that blocks of the constant 300 ns
+  // of most tests pass. The lock comes on the sixth sample at LOCK_COUNT 3.
+  localparam logic [DIST_W-1:0] LOCK_THR = 32'd5000 << 16;
+  localparam int LOCK_SAMPLES = 6;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -588,6 +592,28 @@ module tb_servo #(
     return QUAL_W'((quality + offset > 14) ? 14 : quality + offset);
   endfunction
 
+  function automatic int loop_updates();
+    int count;
+    count = 0;
+    foreach (loop_ops[n]) if (loop_ops[n] == LOOP_UPDATE) count++;
+    return count;
+  endfunction
+
+  // One sample of port 0 at u, with PBO zero, and the mode it must leave the servo in
+  task automatic lock_sample(input longint u, input loop_mode_e mode, input string what);
+    int outliers;
+    int updates;
+    outliers = ev_outlier;
+    updates = loop_updates();
+    master_ahead[0] = u;
+    send_time(0);
+    check(pd_u == u && pd_u == sat_u(wrap(expected_e(0) - expected_pbo16())), $sformatf(
+          "%s: u of %0d", what, u));
+    check(ev_outlier == outliers && loop_updates() == updates + 1, {
+          what, ": sample accepted, loop updated"});
+    check(csr.mode == mode, $sformatf("%s: %s after u of %0d", what, mode.name(), u));
+  endtask
+
   // Waits for the last loop response to reach the counter
   task automatic drain_words();
     int waited;
@@ -605,7 +631,7 @@ module tb_servo #(
     csr.loop_cfg = '0;
     csr.loop_cfg.servo_enable = 1'b1;
     csr.loop_cfg.free_freq = FREQ_NOM + 42'd1000;
-    csr.loop_cfg.lock_thr = 32'd500 << 16;
+    csr.loop_cfg.lock_thr = LOCK_THR;
     csr.loop_cfg.lock_count = 16'd3;
     csr.loop_cfg.unlock_thr = 32'd1000 << 16;
     csr.loop_cfg.unlock_count = 16'd2;
@@ -627,7 +653,7 @@ module tb_servo #(
     end
   endtask
 
-  // First selection of port 0, 300 ns ahead, then lock
+  // First selection of port 0, 300 ns ahead, then lock on the last sample of the second block
   task automatic acquire_and_lock();
     master_ahead[0] = 300 * NS_RAW;
     repeat (3) send_time(0);
@@ -639,12 +665,15 @@ module tb_servo #(
         "first selection loads the free-run word");
     check(steps_taken == 0, "no step below the threshold");
     check(csr.pbo == '0, "PBO is zero after the first selection");
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < LOCK_SAMPLES; n++) begin
       send_time(0);
-      check(loop_ops[$-(n==2?1 : 0)] == LOOP_UPDATE, "accepted sample updates the loop");
+      check(loop_ops[$-(n==LOCK_SAMPLES-1?1 : 0)] == LOOP_UPDATE,
+            "accepted sample updates the loop");
       check(pd_u == sat_u(wrap(expected_e(0) - expected_pbo16())), "u is e less PBO16");
+      if (n < LOCK_SAMPLES - 1)
+        check(csr.mode == MODE_ACQUIRE, "no lock before the second block ends");
     end
-    check(csr.mode == MODE_TRACK && ev_lock_gained == 1, "lock count reached, TRACK");
+    check(csr.mode == MODE_TRACK && ev_lock_gained == 1, "two passing blocks, TRACK");
     check(loop_ops[$] == LOOP_SWITCH && loop_tracks[$] == 1'b1, "switch to the tracking gains");
     check(hold.record, "holdover records in TRACK");
   endtask
@@ -972,7 +1001,7 @@ module tb_servo #(
       sel.prop_valid <= 1'b1;
       sel.prop_port <= 3'd0;
       repeat (100) @(posedge clk);
-      repeat (3) send_time(0);
+      repeat (LOCK_SAMPLES) send_time(0);
       check(csr.mode == MODE_TRACK, "TRACK again");
       fail_source();
       repeat (50) @(posedge clk);
@@ -1030,7 +1059,7 @@ module tb_servo #(
       repeat (3) send_time(0);
       check(csr.own_quality == 4'd15, "FREE_RUN ignores the port quality");
       propose(0);
-      for (int n = 0; n < 6; n++) begin
+      for (int n = 0; n < LOCK_SAMPLES; n++) begin
         msg_quality = QUAL_W'((n * 5) % 14);
         send_time(0);
         check(csr.own_quality == expected_quality(csr.mode, msg_quality, 0), $sformatf(
@@ -1101,7 +1130,7 @@ module tb_servo #(
       master_ahead[0] = 300 * NS_RAW;
       repeat (3) send_time(0);
       propose(0);
-      repeat (2) send_time(0);
+      repeat (LOCK_SAMPLES - 1) send_time(0);
       check(csr.mode == MODE_ACQUIRE, "one sample short of the lock");
 
       // The lock sample's word waits while its switch runs
@@ -1165,8 +1194,9 @@ module tb_servo #(
       check(csr.mode == MODE_TRACK && loop_values[$] == 300 * NS_RAW, "lock kept through the step");
     end
 
-    // A failover that keeps the mode keeps the lock run. With LOCK_COUNT 16, 15 samples under
-    // the lock threshold on port 0 and one on the standby after the failover reach TRACK.
+    // A failover that keeps the mode keeps the block and its pass flag. With LOCK_COUNT 16,
+    // port 0 fills a passing block and 15 samples of the next, and the standby's first sample
+    // after the failover ends that block and locks.
     if (test == "lock_failover") begin
       int standby;
       standby = port_or(3, 1);
@@ -1176,8 +1206,8 @@ module tb_servo #(
       propose(0);
       master_ahead[standby] = 1300 * NS_RAW;
       repeat (2) send_time(standby);
-      repeat (15) send_time(0);
-      check(csr.mode == MODE_ACQUIRE && ev_lock_gained == 0, "15 samples under the threshold");
+      repeat (31) send_time(0);
+      check(csr.mode == MODE_ACQUIRE && ev_lock_gained == 0, "a block and 15 samples on port 0");
       fail_source();
       sel.prop_valid <= 1'b1;
       sel.prop_port  <= PORT_W'(standby);
@@ -1186,9 +1216,10 @@ module tb_servo #(
             "failover in ACQUIRE");
       pbo_add(wrap(expected_e(standby) - expected_e(0)));
       send_time(standby);
-      check(pd_u == sat_u(wrap(expected_e(standby) - expected_pbo16())) && pd_u < 500 * NS_RAW,
-            "sample of the new source under the threshold");
-      check(csr.mode == MODE_TRACK && ev_lock_gained == 1, "16th sample of the run locks");
+      check(pd_u == sat_u(wrap(expected_e(standby) - expected_pbo16())) && pd_u == 300 * NS_RAW,
+            "sample of the new source continues u");
+      check(csr.mode == MODE_TRACK && ev_lock_gained == 1,
+            "32nd sample ends the second block and locks");
     end
 
     // The same for the unlock run. UNLOCK_COUNT 4, three samples above the unlock threshold on
@@ -1277,6 +1308,120 @@ module tb_servo #(
         check(loop_ops[$] == LOOP_UPDATE && loop_values[$] == U_MIN,
               "loop gets u saturated at -2^47");
       end
+    end
+
+    // Lock blocks counted by hand. LOCK_THR is 0x01F4_FFF0 raw (just under 501 ns), whose
+    // low half makes both products of n·LOCK_THR count. At LOCK_COUNT 4 a block passes when
+    // |S| <= 4·EDGE, with EDGE = LOCK_THR / 16 = 2,052,095 raw, and at LOCK_COUNT 0 or 1 when
+    // |u| <= EDGE. The last part takes LOCK_THR to 0xFFFF_FFF0 raw, so that sums and limits
+    // reach the high segments. The lock comes on the last sample of a passing block that
+    // follows a passing block.
+    if (test == "lock_mean") begin
+      localparam longint THR = 64'h01F4_FFF0;
+      localparam longint EDGE = THR / 16;
+      localparam longint WIDE_THR = 64'hFFFF_FFF0;
+      localparam longint WIDE_EDGE = WIDE_THR / 16;
+      localparam longint HALF = WIDE_THR / 2;
+      check(EDGE * 16 == THR && EDGE == 2_052_095 && WIDE_EDGE * 16 == WIDE_THR,
+            "testbench limits");
+      csr.loop_cfg.lock_thr = DIST_W'(THR);
+      csr.loop_cfg.lock_count = 16'd4;
+      csr.loop_cfg.unlock_thr = 32'd1000 << 16;
+      csr.loop_cfg.unlock_count = 16'd1;
+      master_ahead[0] = 0;
+      repeat (3) send_time(0);
+      propose(0);
+      check(csr.mode == MODE_ACQUIRE && steps_taken == 0 && csr.pbo == '0,
+            "first selection, no step, PBO zero");
+
+      // Every sample within LOCK_THR, but a mean of 100 ns, twice with a passing block between
+      repeat (4) lock_sample(100 * NS_RAW, MODE_ACQUIRE, "mean 100 ns");
+      lock_sample(400 * NS_RAW, MODE_ACQUIRE, "mean 7.5 ns");
+      lock_sample(-380 * NS_RAW, MODE_ACQUIRE, "mean 7.5 ns");
+      lock_sample(350 * NS_RAW, MODE_ACQUIRE, "mean 7.5 ns");
+      lock_sample(-340 * NS_RAW, MODE_ACQUIRE, "mean 7.5 ns");
+      repeat (4) lock_sample(100 * NS_RAW, MODE_ACQUIRE, "mean 100 ns after a pass");
+
+      // 16·|S| equal to n·LOCK_THR passes, one raw unit more fails, on either side
+      repeat (4) lock_sample(EDGE, MODE_ACQUIRE, "16·S at the limit");
+      repeat (3) lock_sample(EDGE, MODE_ACQUIRE, "16·S one unit above the limit");
+      lock_sample(EDGE + 1, MODE_ACQUIRE, "16·S one unit above the limit");
+      repeat (3) lock_sample(-EDGE, MODE_ACQUIRE, "-16·S one unit above the limit");
+      lock_sample(-EDGE - 1, MODE_ACQUIRE, "-16·S one unit above the limit");
+      repeat (4) lock_sample(-EDGE, MODE_ACQUIRE, "-16·S at the limit");
+      repeat (3) lock_sample(-EDGE, MODE_ACQUIRE, "second block at the limit");
+      lock_sample(-EDGE, MODE_TRACK, "second block at the limit");
+      check(ev_lock_gained == 1 && switches == 1, "one lock, on the 32nd sample");
+
+      // A sample at LOCK_THR, either sign, empties the block and clears the pass flag
+      lock_sample(3000 * NS_RAW, MODE_ACQUIRE, "unlock");
+      lock_sample(THR - 1, MODE_ACQUIRE, "samples just within LOCK_THR");
+      lock_sample(-(THR - 1), MODE_ACQUIRE, "samples just within LOCK_THR");
+      repeat (2) lock_sample(0, MODE_ACQUIRE, "samples just within LOCK_THR");
+      repeat (2) lock_sample(0, MODE_ACQUIRE, "block emptied by +LOCK_THR");
+      lock_sample(THR, MODE_ACQUIRE, "block emptied by +LOCK_THR");
+      repeat (4) lock_sample(0, MODE_ACQUIRE, "pass after the emptied block");
+      repeat (2) lock_sample(0, MODE_ACQUIRE, "block emptied by -LOCK_THR");
+      lock_sample(-THR, MODE_ACQUIRE, "block emptied by -LOCK_THR");
+      repeat (4) lock_sample(0, MODE_ACQUIRE, "pass after the emptied block");
+      repeat (3) lock_sample(0, MODE_ACQUIRE, "second pass");
+      lock_sample(0, MODE_TRACK, "second pass");
+      check(ev_lock_gained == 2 && ev_lock_lost == 1, "second lock");
+
+      // A passing block, then FREE_RUN and a new selection, which clear the pass flag
+      lock_sample(3000 * NS_RAW, MODE_ACQUIRE, "unlock");
+      repeat (4) lock_sample(0, MODE_ACQUIRE, "pass before FREE_RUN");
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b0;
+      repeat (100) @(posedge clk);
+      check(csr.mode == MODE_FREE_RUN, "FREE_RUN");
+      @(posedge clk);
+      csr.loop_cfg.servo_enable <= 1'b1;
+      propose(0);
+      check(csr.mode == MODE_ACQUIRE && commit_count == 2 && steps_taken == 0 && csr.pbo == '0,
+            "selected again, no step, PBO zero");
+      repeat (4) lock_sample(0, MODE_ACQUIRE, "first pass after the selection");
+      repeat (3) lock_sample(0, MODE_ACQUIRE, "second pass after the selection");
+      lock_sample(0, MODE_TRACK, "second pass after the selection");
+      check(ev_lock_gained == 3, "third lock");
+
+      // LOCK_COUNT 1: every sample is a block
+      csr.loop_cfg.lock_count = 16'd1;
+      lock_sample(3000 * NS_RAW, MODE_ACQUIRE, "unlock");
+      lock_sample(EDGE, MODE_ACQUIRE, "LOCK_COUNT 1, 16·u at the limit");
+      lock_sample(40 * NS_RAW, MODE_ACQUIRE, "LOCK_COUNT 1, 40 ns fails");
+      lock_sample(-10 * NS_RAW, MODE_ACQUIRE, "LOCK_COUNT 1, pass");
+      lock_sample(-EDGE, MODE_TRACK, "LOCK_COUNT 1, second pass");
+      check(ev_lock_gained == 4, "fourth lock");
+
+      // LOCK_COUNT 0 counts as 1
+      csr.loop_cfg.lock_count = 16'd0;
+      lock_sample(3000 * NS_RAW, MODE_ACQUIRE, "unlock");
+      lock_sample(0, MODE_ACQUIRE, "LOCK_COUNT 0, pass");
+      lock_sample(THR, MODE_ACQUIRE, "LOCK_COUNT 0, emptied by LOCK_THR");
+      lock_sample(5 * NS_RAW, MODE_ACQUIRE, "LOCK_COUNT 0, pass");
+      lock_sample(5 * NS_RAW, MODE_TRACK, "LOCK_COUNT 0, second pass");
+      check(ev_lock_gained == 5 && ev_lock_lost == 4, "fifth lock");
+
+      // Wide values at LOCK_COUNT 4. Samples stay within LOCK_THR / 2 of zero, so that the
+      // gate accepts every one of them.
+      csr.loop_cfg.lock_thr   = DIST_W'(WIDE_THR);
+      csr.loop_cfg.lock_count = 16'd4;
+      lock_sample(3000 * NS_RAW, MODE_ACQUIRE, "unlock");
+      repeat (4) lock_sample(HALF, MODE_ACQUIRE, "sum of 2·LOCK_THR");
+      repeat (4) lock_sample(-HALF, MODE_ACQUIRE, "sum of -2·LOCK_THR");
+      repeat (4) lock_sample(-(longint'(1) <<< 30), MODE_ACQUIRE, "sum of -2^32, low half zero");
+      repeat (4) lock_sample(WIDE_EDGE, MODE_ACQUIRE, "wide 16·S at the limit");
+      repeat (3) lock_sample(WIDE_EDGE, MODE_ACQUIRE, "wide 16·S one unit above the limit");
+      lock_sample(WIDE_EDGE + 1, MODE_ACQUIRE, "wide 16·S one unit above the limit");
+      repeat (3) lock_sample(-WIDE_EDGE, MODE_ACQUIRE, "wide -16·S one unit above the limit");
+      lock_sample(-WIDE_EDGE - 1, MODE_ACQUIRE, "wide -16·S one unit above the limit");
+      repeat (4) lock_sample(-WIDE_EDGE, MODE_ACQUIRE, "wide -16·S at the limit");
+      lock_sample(HALF, MODE_ACQUIRE, "wide second block at the limit");
+      lock_sample(-HALF, MODE_ACQUIRE, "wide second block at the limit");
+      lock_sample(2 * WIDE_EDGE, MODE_ACQUIRE, "wide second block at the limit");
+      lock_sample(2 * WIDE_EDGE, MODE_TRACK, "wide second block at the limit");
+      check(ev_lock_gained == 6 && ev_lock_lost == 5, "sixth lock");
     end
 
     // Seconds check across the 2^48 s wrap. The master runs from 0.3 s, and a software step
