@@ -157,6 +157,16 @@ task automatic delay_in_qualification(input int port, input int first_position,
   standby_count = buildout_arrival_count[port] - first_count;
 endtask
 
+// Messages of a qualification up to STANDBY with messages first and second (0 for none)
+// late by one delay. A late message that anchors a new run of the tracker is not live and
+// starts the count of QUALIFY (8) live messages again, and a late message right after it
+// joins that run and is live.
+function automatic longint expected_standby(input int first_position, input int second_position);
+  int restart = first_position;
+  if (second_position > first_position + 1) restart = second_position;
+  return longint'(restart + 8);
+endfunction
+
 task automatic return_outage(input string test, input int port, input int first_position,
                              input int second_position, input real delay_ns,
                              input te_stats all);
@@ -203,8 +213,12 @@ task automatic return_outage(input string test, input int port, input int first_
     end
   join
 
-  check(standby_count == 8, $sformatf(
-        "%s: port qualified after %0d messages, QUALIFY is 8", what, standby_count));
+  check(standby_count == expected_standby(first_position, second_position), $sformatf(
+        "%s: port qualified after %0d messages, %0d expected",
+        what,
+        standby_count,
+        expected_standby(first_position, second_position)
+        ));
   $display(
       "%s: TE %.3f ns before, worst %.3f ns in the first %0d updates, %.3f ns at update %0d, worst %.3f ns and mean %.3f ns over the next %0d",
       what, before_ps / 1000.0, worst_early_ps / 1000.0, RETURN_SETTLE - 1, at_settle_ps / 1000.0,
@@ -378,8 +392,12 @@ task automatic first_selection(input int first_position, input int second_positi
   join
 
   if (!stepped) give_up({what, ": no step within 64 updates of the enable"});
-  check(standby_count == 8, $sformatf(
-        "%s: port qualified after %0d messages, QUALIFY is 8", what, standby_count));
+  check(standby_count == expected_standby(first_position, second_position), $sformatf(
+        "%s: port qualified after %0d messages, %0d expected",
+        what,
+        standby_count,
+        expected_standby(first_position, second_position)
+        ));
   check(dut.sel.state[0] == PORT_SELECTED && dut.csr.mode == MODE_ACQUIRE, $sformatf(
         "%s: port state %s and mode %s after the step",
         what,

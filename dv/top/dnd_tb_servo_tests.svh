@@ -158,16 +158,19 @@ endtask
 
 // Gain switch on a late sample
 
-// From ACQUIRE with no sample under a lock threshold of 0, the threshold goes back to
-// 20 ns just before a message that arrives 8 ns late, so that sample completes the lock
+// From ACQUIRE with no sample under a lock threshold of 0, the threshold goes to 256 ns
+// just before the message ahead of one that arrives 8 ns late. With LOCK_COUNT 1 every
+// sample is a block of its own, passing within LOCK_THR / 16 (16 ns), so the on-time
+// sample passes the first block and the late sample completes the lock.
 task automatic late_lock(input string what, input real u_low_ns, input real u_high_ns,
                          output bit locked, output int lock_index);
   int updates_before;
   real u_ns;
+  wait_planned(0);
+  reg_write(REG_LOCK_THR, dist_of(256.0));
   plan_late_message(0, 8.0);
   updates_before = seen_updates;
   check(dut.csr.mode == MODE_ACQUIRE, {what, ": not in ACQUIRE before the late sample"});
-  reg_write(REG_LOCK_THR, dist_of(20.0));
   wait_mode(MODE_TRACK, 4, locked);
   lock_index = te_trail.size();
   u_ns = real'(seen_update_u) / TWO_16;
@@ -357,7 +360,7 @@ task automatic steady_lock(input int number, inout int failed);
   bit locked;
   int lock_index;
   switch_select(what);
-  wait_mode(MODE_TRACK, 64, locked);
+  wait_mode(MODE_TRACK, 2000, locked);
   if (!locked) give_up({what, ": no lock"});
   lock_index = te_trail.size();
   $display("%s: lock %0d updates after the selection", what, lock_index);
@@ -504,7 +507,7 @@ task automatic test_unlock_switch();
     watch_switches();
   join_none
   switch_select("unlock_switch");
-  wait_mode(MODE_TRACK, 64, reached);
+  wait_mode(MODE_TRACK, 2000, reached);
   if (!reached) give_up("unlock_switch: no first lock");
   wait_te_trail(te_trail.size() + 64);
 

@@ -1905,8 +1905,14 @@ initial begin
     "time_wrap": test_time_wrap();
     "far_master": test_far_master();
     default: begin
-      $display("TEST FAILED");
-      $fatal(1, "unknown test %s", name);
+      bit found;
+      run_warmup_test(name, found);
+      if (!found) run_lock_test(name, found);
+      if (!found) run_standby_test(name, found);
+      if (!found) begin
+        $display("TEST FAILED");
+        $fatal(1, "unknown test %s", name);
+      end
     end
   endcase
 end

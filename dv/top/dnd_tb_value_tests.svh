@@ -664,13 +664,18 @@ task automatic read_loop_counts(output loop_counts_t counts);
   counts.real_steps = int'(data);
 endtask
 
-// With every sample under the lock threshold and over the unlock threshold, a mode change
-// comes every count samples that reach the loop, and a count of 0 acts as 1
+// With every sample under the lock threshold, within its sixteenth and over the unlock
+// threshold, a lock comes on the second block of n = max(count, 1) samples in ACQUIRE and
+// a loss after n samples in TRACK, so 2 mode changes come in every 3n samples that reach
+// the loop
 task automatic toggle_case(input int count, input string what);
   loop_counts_t earlier;
   loop_counts_t later;
   int samples;
   int changes;
+  int period = 3 * at_least_one(count);
+  int low;
+  int high;
   reg_write(REG_LOCK_COUNT, count);
   reg_write(REG_UNLOCK_COUNT, count);
   repeat (4) after_message(0);
@@ -680,16 +685,14 @@ task automatic toggle_case(input int count, input string what);
   samples = (later.accepted - earlier.accepted) - (later.outliers - earlier.outliers) -
       (later.real_steps - earlier.real_steps);
   changes = (later.gained - earlier.gained) + (later.lost - earlier.lost);
+  low = 2 * (samples / period);
+  high = 2 * ((samples + period - 1) / period);
   $display("%s: %0d samples, %0d locks gained, %0d lost", what, samples,
            later.gained - earlier.gained, later.lost - earlier.lost);
   check(samples >= 20, $sformatf("%s: only %0d samples reached the loop", what, samples));
-  if (at_least_one(count) == 1) begin
-    check(changes == samples, $sformatf(
-          "%s: %0d mode changes in %0d samples", what, changes, samples));
-  end else begin
-    check(changes >= samples / count - 1 && changes <= samples / count + 1, $sformatf(
-          "%s: %0d mode changes in %0d samples", what, changes, samples));
-  end
+  check(changes >= low && changes <= high, $sformatf(
+        "%s: %0d mode changes in %0d samples, %0d to %0d expected", what, changes, samples, low,
+        high));
   check((later.gained - earlier.gained) - (later.lost - earlier.lost) inside {-1, 0, 1}, $sformatf(
         "%s: %0d gained against %0d lost",
         what,
@@ -755,14 +758,15 @@ task automatic test_value_loop();
   links[1].send = 1'b0;
   reg_write(REG_SEL_CTRL, 32'h001E_0408);
 
-  // A lock count of 0 locks on the first sample under the threshold
+  // A lock count of 0 acts as 1, blocks of one sample
   reg_write(REG_LOCK_COUNT, 0);
   reg_write(REG_CTRL, 1);
   lock_on(0, locked);
   if (!locked) give_up("value_loop: no lock on port 0");
   expect_reg(REG_CNT_LOCK_GAINED, 1, '1, "LOCK_COUNT 0: locks gained");
 
-  // Every sample under a lock threshold of 32,767 ns and over an unlock threshold of 0
+  // Every sample under a lock threshold of 32,767 ns, within its sixteenth, and over an
+  // unlock threshold of 0
   reg_write(REG_LOCK_THR, 32'h7FFF_FFFF);
   reg_write(REG_UNLOCK_THR, 0);
   toggle_case(0, "LOCK_COUNT and UNLOCK_COUNT 0");

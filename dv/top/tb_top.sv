@@ -329,5 +329,8 @@ module tb_top #(
   `include "dnd_tb_value_tests.svh"
   `include "dnd_tb_buildout_tests.svh"
   `include "dnd_tb_servo_tests.svh"
+  `include "dnd_tb_warmup_tests.svh"
+  `include "dnd_tb_lock_tests.svh"
+  `include "dnd_tb_standby_tests.svh"
 
 endmodule

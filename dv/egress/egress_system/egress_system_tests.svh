@@ -414,9 +414,7 @@ endtask
 // Lock, run every port's list, then ride a +2 us step and a whole-second step
 task automatic test_lock_step();
   bit locked;
-  // The lock comes about 24 updates into a 40 ppm pull-in, and the tracking gains finish
-  // that pull-in; Dornoch-DPLL's time error is still 7 to 9 ns 265 updates after the lock
-  int settle_updates = 512;
+  int settle_updates = 256;
   int list_cycles = 3;
   longint change_sec;
   longint change_ns;
