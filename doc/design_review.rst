@@ -5,8 +5,9 @@ The plan was reviewed before any RTL was written, by reviewers who had only the
 requirements and the plan and worked concrete cases through it. A second reading of the
 plan and the requirements added rows 11 to 14, and the protocol models added row 15.
 Every row held for the plan and was fixed there. Rows 16 to 20 were found after release
-1.1, and rows 21 and 22 after release 1.2, by working the requirements' scenarios through
-the design, and were fixed in the specification, the RTL and the checkers. The last column names the test that
+1.1, rows 21 and 22 after release 1.2 and rows 23 and 24 after release 1.3, by working the
+requirements' scenarios through the design, and were fixed in the specification, the RTL
+and the checkers. The last column names the test that
 covers the row now; a test is given as suite/test of make test.
 
 .. list-table::
@@ -175,10 +176,31 @@ covers the row now; a test is given as suite/test of make test.
        threshold opens to about 3 µs, and the second counts in the offset mean. The port
        is committed from HOLDOVER 633 to 751 ns off.
      - data corruption
-     - A warm-up sample moves m and d with r and a limited to twice the threshold, so
-       one delayed message widens it only to about 52 ns.
-     - outlier_gate/warmup_two_delayed, outlier_gate/warmup_edge, top/return_two_delayed,
-       top/first_two_delayed
+     - The warm-up judges every sample against the threshold (row 24).
+     - outlier_gate/warmup_two_delayed, top/return_two_delayed, top/first_two_delayed
+   * - 23. The switch of row 21 keeps I, so a lock declared while the loop still pulls in
+       a frequency offset drops the part of it that the acquisition gain's proportional
+       term carries. With a +40 ppm master at 32,768 updates/s the lock came 16 updates
+       after the first selection and the time error reached -41 ns after it, and was
+       7 to 9 ns 256 updates after it.
+     - missed requirement
+     - The lock detector takes blocks of LOCK_COUNT samples and locks on two blocks in a
+       row whose samples are within LOCK_THR and whose mean is within LOCK_THR / 16, so
+       the loop has stopped pulling in.
+     - servo/lock_mean, top/lock_during_pullin, top/lock_pullin_jitter,
+       egress_system/lock_step
+   * - 24. The fix of row 22 still let a warm-up sample beyond the threshold widen it by
+       up to 2.75 times, so the fourth of four messages delayed by 3.9, 3.2, 3.6 µs and
+       345 ns counted in the offset mean, and every warm-up sample was accepted, so a
+       delayed message of a source still in warm-up reached the loop. A return was
+       committed 59 to 121 ns off, or ran 5 to 8 ns off.
+     - data corruption
+     - A warm-up sample is judged against the threshold like any other. A rejected one
+       goes to the run rules and moves d by at most 1/16, and only an accepted one takes
+       the warm-up's quarter-way pull.
+     - outlier_gate/warmup_burst, outlier_gate/warmup_late, outlier_gate/warmup_after_step,
+       top/return_burst_four, top/source_warmup_delayed, top/step_warmup_delayed,
+       top/first_burst_four, top/failover_standby_burst
 
 Egress scheduler
 ----------------
