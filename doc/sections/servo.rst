@@ -85,8 +85,8 @@ Ki, so a passing block says that the loop has stopped pulling in. The second blo
 out the rising start of a pull-in from a small offset, whose first block can pass by its
 jitter alone. In a steady lock the mean only holds the lock back by a block or two.
 With the acceptance setting (32,768 updates per second, a master at +40 ppm, the
-recommended gains and the reset LOCK_THR and LOCK_COUNT) the lock comes about 160
-updates after the first selection.
+recommended gains and the reset LOCK_THR and LOCK_COUNT) the lock comes 144 updates
+after the first selection, once the pull-in is over (make test, top/lock_during_pullin).
 
 In TRACK, |u| above UNLOCK_THR adds one to a run and anything else clears it, and a run
 of UNLOCK_COUNT (0 counts as 1) moves the mode to ACQUIRE (lock lost). The block, its
