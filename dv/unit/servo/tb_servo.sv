@@ -614,6 +614,17 @@ module tb_servo #(
     check(csr.mode == mode, $sformatf("%s: %s after u of %0d", what, mode.name(), u));
   endtask
 
+  // Blocks of four at the limit 16·|S| = 4·LOCK_THR: one passing, one a raw unit above it
+  // on either side, each failing, and one at the negative limit, passing
+  task automatic lock_edges(input longint limit, input string prefix);
+    repeat (4) lock_sample(limit, MODE_ACQUIRE, {prefix, "16·S at the limit"});
+    repeat (3) lock_sample(limit, MODE_ACQUIRE, {prefix, "16·S one unit above the limit"});
+    lock_sample(limit + 1, MODE_ACQUIRE, {prefix, "16·S one unit above the limit"});
+    repeat (3) lock_sample(-limit, MODE_ACQUIRE, {prefix, "-16·S one unit above the limit"});
+    lock_sample(-limit - 1, MODE_ACQUIRE, {prefix, "-16·S one unit above the limit"});
+    repeat (4) lock_sample(-limit, MODE_ACQUIRE, {prefix, "-16·S at the limit"});
+  endtask
+
   // Waits for the last loop response to reach the counter
   task automatic drain_words();
     int waited;
@@ -1343,12 +1354,7 @@ module tb_servo #(
       repeat (4) lock_sample(100 * NS_RAW, MODE_ACQUIRE, "mean 100 ns after a pass");
 
       // 16·|S| equal to n·LOCK_THR passes, one raw unit more fails, on either side
-      repeat (4) lock_sample(EDGE, MODE_ACQUIRE, "16·S at the limit");
-      repeat (3) lock_sample(EDGE, MODE_ACQUIRE, "16·S one unit above the limit");
-      lock_sample(EDGE + 1, MODE_ACQUIRE, "16·S one unit above the limit");
-      repeat (3) lock_sample(-EDGE, MODE_ACQUIRE, "-16·S one unit above the limit");
-      lock_sample(-EDGE - 1, MODE_ACQUIRE, "-16·S one unit above the limit");
-      repeat (4) lock_sample(-EDGE, MODE_ACQUIRE, "-16·S at the limit");
+      lock_edges(EDGE, "");
       repeat (3) lock_sample(-EDGE, MODE_ACQUIRE, "second block at the limit");
       lock_sample(-EDGE, MODE_TRACK, "second block at the limit");
       check(ev_lock_gained == 1 && switches == 1, "one lock, on the 32nd sample");
@@ -1411,12 +1417,7 @@ module tb_servo #(
       repeat (4) lock_sample(HALF, MODE_ACQUIRE, "sum of 2·LOCK_THR");
       repeat (4) lock_sample(-HALF, MODE_ACQUIRE, "sum of -2·LOCK_THR");
       repeat (4) lock_sample(-(longint'(1) <<< 30), MODE_ACQUIRE, "sum of -2^32, low half zero");
-      repeat (4) lock_sample(WIDE_EDGE, MODE_ACQUIRE, "wide 16·S at the limit");
-      repeat (3) lock_sample(WIDE_EDGE, MODE_ACQUIRE, "wide 16·S one unit above the limit");
-      lock_sample(WIDE_EDGE + 1, MODE_ACQUIRE, "wide 16·S one unit above the limit");
-      repeat (3) lock_sample(-WIDE_EDGE, MODE_ACQUIRE, "wide -16·S one unit above the limit");
-      lock_sample(-WIDE_EDGE - 1, MODE_ACQUIRE, "wide -16·S one unit above the limit");
-      repeat (4) lock_sample(-WIDE_EDGE, MODE_ACQUIRE, "wide -16·S at the limit");
+      lock_edges(WIDE_EDGE, "wide ");
       lock_sample(HALF, MODE_ACQUIRE, "wide second block at the limit");
       lock_sample(-HALF, MODE_ACQUIRE, "wide second block at the limit");
       lock_sample(2 * WIDE_EDGE, MODE_ACQUIRE, "wide second block at the limit");
